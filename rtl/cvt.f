@@ -6,6 +6,10 @@ rtl/cvt_elem_frontend.sv
 rtl/cvt_vtlb.sv
 rtl/cvt_stlb.sv
 rtl/cvt_miss_tracker.sv
+rtl/cvt_page_walker_check.sv
+rtl/cvt_page_walker_cache.sv
 rtl/cvt_page_walker.sv
+rtl/cvt_fault_slots.sv
+rtl/cvt_fault_lane.sv
 rtl/cvt_fault_unit.sv
 rtl/cvt_top.sv
