@@ -1,50 +1,57 @@
 module cvt_elem_frontend
   import cvt_pkg::*;
 #(
-  parameter cvt_cfg_t Cfg = CvtDefaultCfg,
-  parameter type elem_req_t = cvt_pkg::elem_req_t
+    parameter cvt_cfg_t Cfg = CvtDefaultCfg,
+    parameter type elem_req_t = cvt_pkg::elem_req_t
 ) (
-  input  logic                     clk_i,
-  // reset also masks elem_ready_o and disables the assertions
-  // verilator lint_off SYNCASYNCNET
-  input  logic                     rst_ni,
-  // verilator lint_on SYNCASYNCNET
-  input  logic                     elem_valid_i,
-  input  elem_req_t                elem_i,
-  output logic                     elem_ready_o,
-  input  gen_ctx_t  [ NumGens-1:0] gen_ctx_i,
-  input  logic                     cur_gen_i,
-  input  logic                     fence_busy_i,
-  output logic      [ NumTags-1:0] tag_active_o,
-  output logic      [ NumTags-1:0] tag_gen_o,
-  input  logic      [ NumTags-1:0] tag_squash_i,
-  input  logic      [ NumTags-1:0] tag_done_i,
-  output logic                     sb_alloc_valid_o,
-  output sb_alloc_t                sb_alloc_o,
-  input  logic                     sb_alloc_ready_i,
-  input  sb_idx_t                  sb_alloc_idx_i,
-  output logic      [NumPorts-1:0] lk_valid_o,
-  output lookup_t   [NumPorts-1:0] lk_o,
-  input  logic      [NumPorts-1:0] t2_hit_i,
-  input  logic      [ CreditW-1:0] credit_ret_i
+    input  logic                     clk_i,
+    // rst_ni also gates elem_ready_o
+    // verilator lint_off SYNCASYNCNET
+    input  logic                     rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic                     elem_valid_i,
+    input  elem_req_t                elem_i,
+    output logic                     elem_ready_o,
+    input  gen_ctx_t  [ NumGens-1:0] gen_ctx_i,
+    input  logic                     cur_gen_i,
+    input  logic                     fence_busy_i,
+    output logic      [ NumTags-1:0] tag_active_o,
+    output logic      [ NumTags-1:0] tag_gen_o,
+    input  logic      [ NumTags-1:0] tag_squash_i,
+    input  logic      [ NumTags-1:0] tag_done_i,
+    output logic                     sb_alloc_valid_o,
+    output sb_alloc_t                sb_alloc_o,
+    input  logic                     sb_alloc_ready_i,
+    input  sb_idx_t                  sb_alloc_idx_i,
+    output logic      [NumPorts-1:0] lk_valid_o,
+    output lookup_t   [NumPorts-1:0] lk_o,
+    input  logic      [NumPorts-1:0] t2_hit_i,
+    input  logic      [ CreditW-1:0] credit_ret_i
 );
 
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned Parts = 2 * Lanes;
   localparam int unsigned Pages = (Cfg.lookup_ports < NumSlots) ? Cfg.lookup_ports : NumSlots;
   localparam int unsigned CountW = $clog2(Parts + 1);
-  localparam int unsigned WideW = CreditW + 2;
+  localparam int unsigned CreditSumW = CreditW + 2;
   localparam int unsigned PortCountW = $clog2(NumPorts + 1);
+  localparam int unsigned SizeW = 2;
+  localparam int unsigned Sv39SignBit = 38;
+  localparam int unsigned Sv48SignBit = 47;
+
+  localparam logic [SizeW-1:0] Size2Bytes = 2'd1;
+  localparam logic [SizeW-1:0] Size4Bytes = 2'd2;
+  localparam logic [SizeW-1:0] Size8Bytes = 2'd3;
 
   typedef logic [CountW-1:0] count_t;
-  typedef logic [WideW-1:0] wide_t;
+  typedef logic [CreditSumW-1:0] credit_sum_t;
 
   typedef struct packed {
     tag_t                   tag;
     logic                   gen;
     logic                   store;
     logic                   fof;
-    logic [1:0]             size;
+    logic [SizeW-1:0]       size;
     logic                   first;
     logic                   last;
     elem_lane_t [Lanes-1:0] lane;
@@ -65,7 +72,7 @@ module cvt_elem_frontend
     logic                    gen;
     logic                    store;
     logic                    fof;
-    logic [1:0]              size;
+    logic [SizeW-1:0]        size;
     logic                    first;
     logic                    last;
     logic                    bare;
@@ -74,67 +81,68 @@ module cvt_elem_frontend
   } split_t;
 
   // instruction tags
-  logic    [   NumTags-1:0]            tag_active_q;
-  logic    [   NumTags-1:0]            tag_gen_q;
-  logic                                open_q;
+  logic        [   NumTags-1:0]            tag_active_q;
+  logic        [   NumTags-1:0]            tag_gen_q;
+  logic                                    open_q;
 
   // element port and E0
-  beat_t                               in_beat;
-  logic                                in_fire;
-  logic                                skid_valid_q;
-  beat_t                               skid_q;
-  logic                                e0_valid_q;
-  beat_t                               e0_q;
-  logic                                e0_free;
-  logic                                e0_move;
+  beat_t                                   in_beat;
+  logic                                    in_fire;
+  logic                                    skid_valid_q;
+  beat_t                                   skid_q;
+  logic                                    e0_valid_q;
+  beat_t                                   e0_q;
+  logic                                    e0_free;
+  logic                                    e0_move;
 
   // E1
-  split_t                              split;
-  logic    [     Parts-1:0]            split_part_valid;
-  logic    [     Parts-1:0][Parts-1:0] split_same;
+  split_t                                  split;
+  logic        [     Parts-1:0]            split_part_valid;
+  logic        [     Parts-1:0][Parts-1:0] split_same;
 
   // E2
-  logic                                e1_valid_q;
-  split_t                              e1_q;
-  logic    [     Parts-1:0]            e1_part_valid_q;
-  logic    [     Parts-1:0][Parts-1:0] e1_same_q;
-  logic    [     Lanes-1:0]            e1_remain_q;
-  logic                                e1_started_q;
-  logic                                e1_done;
+  logic                                    e1_valid_q;
+  split_t                                  e1_q;
+  logic        [     Parts-1:0]            e1_part_valid_q;
+  logic        [     Parts-1:0][Parts-1:0] e1_same_q;
+  logic        [     Lanes-1:0]            e1_remain_q;
+  logic                                    e1_started_q;
+  logic                                    e1_done;
 
-  logic                                squash;
-  logic    [     Parts-1:0]            part_run;
-  logic    [     Parts-1:0]            part_new;
-  count_t  [     Parts-1:0]            part_count;
-  slot_t   [     Parts-1:0]            part_slot;
-  slot_t   [     Parts-1:0]            part_sid;
-  pgnum_t  [     Parts-1:0]            part_page;
-  logic    [     Parts-1:0]            part_fault;
-  logic    [     Lanes-1:0]            lane_take;
-  logic                                beat_done;
+  logic                                    squash;
+  logic        [     Parts-1:0]            part_run;
+  logic        [     Parts-1:0]            part_new;
+  count_t      [     Parts-1:0]            part_count;
+  slot_t       [     Parts-1:0]            new_slot;
+  slot_t       [     Parts-1:0]            part_slot;
+  pgnum_t      [     Parts-1:0]            part_page;
+  logic        [     Parts-1:0]            part_fault;
+  logic        [     Lanes-1:0]            lane_take;
+  logic                                    beat_done;
 
-  logic    [  NumSlots-1:0]            slot_used;
-  logic    [  NumSlots-1:0]            slot_init;
-  logic    [  NumSlots-1:0]            slot_lookup;
-  pgnum_t  [  NumSlots-1:0]            slot_page;
-  logic    [  NumSlots-1:0]            slot_fault;
+  logic        [  NumSlots-1:0]            slot_used;
+  logic        [  NumSlots-1:0]            slot_init;
+  logic        [  NumSlots-1:0]            slot_lookup;
+  pgnum_t      [  NumSlots-1:0]            slot_page;
+  logic        [  NumSlots-1:0]            slot_fault;
 
   // credits
-  logic    [   CreditW-1:0]            credit_q;
-  logic    [PortCountW-1:0]            credit_need;
-  logic    [PortCountW-1:0]            credit_hits;
-  logic                                credit_ok;
-  wide_t                               credit_sum;
-  logic                                alloc_fire;
+  logic        [   CreditW-1:0]            credit_q;
+  logic        [PortCountW-1:0]            credit_need;
+  logic        [PortCountW-1:0]            credit_hits;
+  logic                                    credit_ok;
+  credit_sum_t                             credit_sum;
+  logic                                    alloc_fire;
 
   // lookups
-  logic    [  NumPorts-1:0]            lk_valid_q;
-  lookup_t [  NumPorts-1:0]            lk_q;
+  logic        [  NumPorts-1:0]            lk_valid_q;
+  lookup_t     [  NumPorts-1:0]            lk_q;
 
   // element port
   assign elem_ready_o = rst_ni && !skid_valid_q && !fence_busy_i;
   assign in_fire = elem_valid_i && elem_ready_o;
 
+  // a first beat binds to the generation current in its accept cycle
   always_comb begin
     in_beat.tag   = elem_i.tag;
     in_beat.gen   = open_q ? tag_gen_q[elem_i.tag] : cur_gen_i;
@@ -174,9 +182,9 @@ module cvt_elem_frontend
   assign tag_active_o = tag_active_q;
   assign tag_gen_o = tag_gen_q;
 
-  // E0 register with skid
-  // the skid entry keeps elem_ready_o off the E2 stall path, because the port is
-  // ready whenever the skid is empty and a beat that arrives in a stall parks there
+  // E0 register and skid
+  // elem_ready_o depends on the skid alone, which keeps it off the E2 stall path,
+  // and a beat that arrives while E0 is held parks in the skid
   assign e0_free = !e0_valid_q || e0_move;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -206,16 +214,16 @@ module cvt_elem_frontend
     end
   end
 
-  // E1 canonical and bare checks, straddle split, page compares
+  // E1 checks, split and compares
   always_comb begin
     satp_mode_e                mode;
     priv_e                     priv;
     logic                      sv48;
     va_t                       va;
-    logic       [VaW-1:PgOffW] va2;
-    logic                      canon;
-    logic                      canon2;
-    pgnum_t                    page   [Parts];
+    logic       [VaW-1:PgOffW] next_page;
+    logic                      canonical;
+    logic                      next_canonical;
+    pgnum_t                    page           [Parts];
 
     mode = gen_ctx_i[e0_q.gen].mode;
     priv = gen_ctx_i[e0_q.gen].priv;
@@ -232,15 +240,15 @@ module cvt_elem_frontend
     split.user = priv == PrivU;
 
     for (int l = 0; l < Lanes; l++) begin
-      va  = e0_q.lane[l].va;
-      va2 = va[VaW-1:PgOffW] + 1'b1;
+      va = e0_q.lane[l].va;
+      next_page = va[VaW-1:PgOffW] + 1'b1;
 
       if (sv48) begin
-        canon  = &va[VaW-1:47] || !(|va[VaW-1:47]);
-        canon2 = &va2[VaW-1:47] || !(|va2[VaW-1:47]);
+        canonical = &va[VaW-1:Sv48SignBit] || !(|va[VaW-1:Sv48SignBit]);
+        next_canonical = &next_page[VaW-1:Sv48SignBit] || !(|next_page[VaW-1:Sv48SignBit]);
       end else begin
-        canon  = &va[VaW-1:38] || !(|va[VaW-1:38]);
-        canon2 = &va2[VaW-1:38] || !(|va2[VaW-1:38]);
+        canonical = &va[VaW-1:Sv39SignBit] || !(|va[VaW-1:Sv39SignBit]);
+        next_canonical = &next_page[VaW-1:Sv39SignBit] || !(|next_page[VaW-1:Sv39SignBit]);
       end
 
       split.lane[l].active = e0_q.lane[l].active;
@@ -252,18 +260,18 @@ module cvt_elem_frontend
       end else if (split.bare) begin
         split.lane[l].early = (|va[VaW-1:PaW]) ? ResAccessFault : ResOk;
       end else begin
-        split.lane[l].early = canon ? ResOk : ResPageFault;
+        split.lane[l].early = canonical ? ResOk : ResPageFault;
       end
 
       unique case (e0_q.size)
-        2'd1: split.lane[l].straddle = &va[PgOffW-1:0];
-        2'd2: split.lane[l].straddle = &va[PgOffW-1:2] && (|va[1:0]);
-        2'd3: split.lane[l].straddle = &va[PgOffW-1:3] && (|va[2:0]);
-        default: split.lane[l].straddle = 1'b0;
+        Size2Bytes: split.lane[l].straddle = &va[PgOffW-1:0];
+        Size4Bytes: split.lane[l].straddle = &va[PgOffW-1:2] && (|va[1:0]);
+        Size8Bytes: split.lane[l].straddle = &va[PgOffW-1:3] && (|va[2:0]);
+        default:    split.lane[l].straddle = 1'b0;
       endcase
 
-      split.lane[l].page2 = va2[PaW-1:PgOffW];
-      split.lane[l].fault2 = split.bare ? |va2[VaW-1:PaW] : !canon2;
+      split.lane[l].page2 = next_page[PaW-1:PgOffW];
+      split.lane[l].fault2 = split.bare ? |next_page[VaW-1:PaW] : !next_canonical;
 
       split_part_valid[2*l] = e0_q.lane[l].active && split.lane[l].early == ResOk;
       split_part_valid[2*l+1] = split_part_valid[2*l] && split.lane[l].straddle;
@@ -287,16 +295,18 @@ module cvt_elem_frontend
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      e1_valid_q   <= 1'b0;
-      e1_remain_q  <= '0;
-      e1_started_q <= 1'b0;
+      e1_valid_q      <= 1'b0;
+      e1_part_valid_q <= '0;
+      e1_remain_q     <= '0;
+      e1_started_q    <= 1'b0;
     end else begin
       if (!e1_valid_q || e1_done) begin
         e1_valid_q <= e0_valid_q;
       end
       if (e0_move) begin
-        e1_remain_q  <= '1;
-        e1_started_q <= 1'b0;
+        e1_part_valid_q <= split_part_valid;
+        e1_remain_q     <= '1;
+        e1_started_q    <= 1'b0;
       end else if (alloc_fire) begin
         e1_remain_q  <= e1_remain_q & ~lane_take;
         e1_started_q <= 1'b1;
@@ -307,12 +317,11 @@ module cvt_elem_frontend
   always_ff @(posedge clk_i) begin
     if (e0_move) begin
       e1_q <= split;
-      e1_part_valid_q <= split_part_valid;
       e1_same_q <= split_same;
     end
   end
 
-  // E2 lane cut at the fifth distinct page
+  // E2 lane cut at the fifth page
   always_comb begin
     squash = tag_squash_i[e1_q.tag];
 
@@ -331,7 +340,7 @@ module cvt_elem_frontend
       for (int j = 0; j <= k; j++) begin
         part_count[k] = part_count[k] + count_t'(part_new[j]);
       end
-      part_slot[k] = slot_t'(part_count[k] - count_t'(1));
+      new_slot[k] = slot_t'(part_count[k] - count_t'(1));
     end
 
     for (int l = 0; l < Lanes; l++) begin
@@ -339,15 +348,15 @@ module cvt_elem_frontend
     end
     beat_done = (e1_remain_q & ~lane_take) == '0;
 
-    // slot of each part: its own if new, else that of the earlier part on its page
+    // part slots
     for (int k = 0; k < Parts; k++) begin
-      part_sid[k] = '0;
+      part_slot[k] = '0;
       if (part_new[k]) begin
-        part_sid[k] = part_slot[k];
+        part_slot[k] = new_slot[k];
       end else begin
         for (int j = 0; j < k; j++) begin
           if (part_new[j] && e1_same_q[k][j]) begin
-            part_sid[k] = part_sid[k] | part_slot[j];
+            part_slot[k] = part_slot[k] | new_slot[j];
           end
         end
       end
@@ -359,7 +368,7 @@ module cvt_elem_frontend
       slot_fault[s] = 1'b0;
       if (s < Pages) begin
         for (int k = 0; k < Parts; k++) begin
-          if (part_new[k] && lane_take[k/2] && part_slot[k] == slot_t'(s)) begin
+          if (part_new[k] && lane_take[k/2] && new_slot[k] == slot_t'(s)) begin
             slot_used[s]  = !squash;
             slot_page[s]  = slot_page[s] | part_page[k];
             slot_fault[s] = slot_fault[s] | part_fault[k];
@@ -379,9 +388,9 @@ module cvt_elem_frontend
       credit_need = credit_need + PortCountW'(slot_lookup[p]);
       credit_hits = credit_hits + PortCountW'(t2_hit_i[p]);
     end
-    credit_ok = wide_t'(credit_need) <= wide_t'(credit_q);
-    credit_sum = wide_t'(credit_q) + wide_t'(credit_hits) + wide_t'(credit_ret_i) -
-        (alloc_fire ? wide_t'(credit_need) : '0);
+    credit_ok = credit_sum_t'(credit_need) <= credit_sum_t'(credit_q);
+    credit_sum = credit_sum_t'(credit_q) + credit_sum_t'(credit_hits) +
+        credit_sum_t'(credit_ret_i) - (alloc_fire ? credit_sum_t'(credit_need) : '0);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -413,12 +422,12 @@ module cvt_elem_frontend
       sb_alloc_o.lane[l].va = e1_q.lane[l].va;
       sb_alloc_o.lane[l].idx = e1_q.lane[l].idx;
       sb_alloc_o.lane[l].part2 = e1_part_valid_q[2*l+1];
-      sb_alloc_o.lane[l].slot1 = part_sid[2*l];
-      sb_alloc_o.lane[l].slot2 = part_sid[2*l+1];
+      sb_alloc_o.lane[l].slot1 = part_slot[2*l];
+      sb_alloc_o.lane[l].slot2 = part_slot[2*l+1];
       sb_alloc_o.lane[l].early = e1_q.lane[l].early;
     end
 
-    // bare pages and faulting second parts resolve here
+    // bare pages and faulting second parts
     sb_alloc_o.slot_used = slot_used;
     sb_alloc_o.slot_init = slot_init;
     for (int s = 0; s < NumSlots; s++) begin
@@ -463,7 +472,7 @@ module cvt_elem_frontend
   assign lk_valid_o = lk_valid_q;
   assign lk_o = lk_q;
 
-  // fields the front end does not use
+  // unused inputs
   logic unused_bits;
   always_comb begin
     unused_bits = 1'b0;
@@ -474,7 +483,7 @@ module cvt_elem_frontend
     for (int s = 0; s < NumSlots; s++) begin
       unused_bits = unused_bits ^ (^slot_page[s][PgNumW-1:VpnW]);
     end
-    unused_bits = unused_bits ^ (^credit_sum[WideW-1:CreditW]);
+    unused_bits = unused_bits ^ (^credit_sum[CreditSumW-1:CreditW]);
   end
 
   // build checks
@@ -487,7 +496,7 @@ module cvt_elem_frontend
 
 `ifndef SYNTHESIS
 
-  // instruction order checks
+  // address generator order
   logic      stall_q;
   elem_req_t stall_elem_q;
   tag_t      open_tag_q;
@@ -549,6 +558,7 @@ module cvt_elem_frontend
     end
   end
 
+  // credit and slot checks
   always_comb begin
     credit_next = int'(credit_q) + int'(credit_hits) + int'(credit_ret_i);
     if (alloc_fire) begin
@@ -560,7 +570,7 @@ module cvt_elem_frontend
       if (part_new[k] && lane_take[k/2]) begin
         alloc_pages++;
       end
-      if (part_run[k] && lane_take[k/2] && !slot_used[part_sid[k]]) begin
+      if (part_run[k] && lane_take[k/2] && !slot_used[part_slot[k]]) begin
         alloc_slots_ok = 1'b0;
       end
     end
@@ -596,6 +606,9 @@ module cvt_elem_frontend
   alloc_progress_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     e1_valid_q |-> (lane_take & e1_remain_q) != '0 || e1_remain_q == '0);
+
+  reset_ready_a :
+  assert property (@(posedge clk_i) !rst_ni |-> !elem_ready_o && !sb_alloc_valid_o && lk_valid_o == '0);
 
 `endif
 

@@ -1,23 +1,23 @@
 module cvt_vtlb
   import cvt_pkg::*;
 #(
-  parameter cvt_cfg_t Cfg = CvtDefaultCfg
+    parameter cvt_cfg_t Cfg = CvtDefaultCfg
 ) (
-  input  logic                      clk_i,
-  // reset also disables the assertions
-  // verilator lint_off SYNCASYNCNET
-  input  logic                      rst_ni,
-  // verilator lint_on SYNCASYNCNET
-  input  logic       [NumPorts-1:0] lk_valid_i,
-  input  lookup_t    [NumPorts-1:0] lk_i,
-  input  gen_ctx_t   [ NumGens-1:0] gen_ctx_i,
-  input  logic       [ NumGens-1:0] gen_tlb_ok_i,
-  output logic       [NumPorts-1:0] rsp_valid_o,
-  output vtlb_rsp_t  [NumPorts-1:0] rsp_o,
-  input  logic                      fill_valid_i,
-  input  vtlb_fill_t                fill_i,
-  input  logic                      fence_mark_i,
-  input  fence_cmd_t                fence_cmd_i
+    input  logic                      clk_i,
+    // rst_ni also disables the assertions
+    // verilator lint_off SYNCASYNCNET
+    input  logic                      rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    input  logic       [NumPorts-1:0] lk_valid_i,
+    input  lookup_t    [NumPorts-1:0] lk_i,
+    input  gen_ctx_t   [ NumGens-1:0] gen_ctx_i,
+    input  logic       [ NumGens-1:0] gen_tlb_ok_i,
+    output logic       [NumPorts-1:0] rsp_valid_o,
+    output vtlb_rsp_t  [NumPorts-1:0] rsp_o,
+    input  logic                      fill_valid_i,
+    input  vtlb_fill_t                fill_i,
+    input  logic                      fence_mark_i,
+    input  fence_cmd_t                fence_cmd_i
 );
 
   localparam int unsigned Entries = Cfg.vtlb_entries;
@@ -54,26 +54,27 @@ module cvt_vtlb
   entry_t    [ Entries-1:0]              entry_q;
   logic      [ Entries-2:0]              plru_q;
 
-  // T1 compare
+  // T1 compare and select
   logic      [NumPorts-1:0][Entries-1:0] hit;
-  xlate_t    [NumPorts-1:0]              hit_x;
+  xlate_t    [NumPorts-1:0]              hit_xlate;
   logic      [NumPorts-1:0][Entries-1:0] hit_q;
   logic      [NumPorts-1:0]              rsp_valid_q;
   vtlb_rsp_t [NumPorts-1:0]              rsp_q;
 
+  // a store to a clean page misses, so that the walk can set D
   always_comb begin
     for (int p = 0; p < NumPorts; p++) begin
-      logic  lk_ok;
-      asid_t lk_asid;
-      lk_ok = p < Ports && lk_valid_i[p] && gen_tlb_ok_i[lk_i[p].gen];
-      lk_asid = gen_ctx_i[lk_i[p].gen].asid;
-      hit_x[p] = '0;
+      logic  lookup_ok;
+      asid_t lookup_asid;
+      lookup_ok = p < Ports && lk_valid_i[p] && gen_tlb_ok_i[lk_i[p].gen];
+      lookup_asid = gen_ctx_i[lk_i[p].gen].asid;
+      hit_xlate[p] = '0;
       for (int e = 0; e < Entries; e++) begin
-        hit[p][e] = lk_ok && valid_q[e] &&
+        hit[p][e] = lookup_ok && valid_q[e] &&
             ((entry_q[e].vpn ^ lk_i[p].vpn) & page_mask(entry_q[e].x.psize)) == '0 &&
-            (entry_q[e].x.g || asid_match(entry_q[e].asid, lk_asid)) &&
+            (entry_q[e].x.g || asid_match(entry_q[e].asid, lookup_asid)) &&
             !(Cfg.hw_ad && lk_i[p].store && !entry_q[e].x.d);
-        hit_x[p] = hit_x[p] | (hit[p][e] ? entry_q[e].x : '0);
+        hit_xlate[p] = hit_xlate[p] | (hit[p][e] ? entry_q[e].x : '0);
       end
     end
   end
@@ -96,7 +97,7 @@ module cvt_vtlb
       if (lk_valid_i[p]) begin
         rsp_q[p].lk  <= lk_i[p];
         rsp_q[p].hit <= |hit[p];
-        rsp_q[p].x   <= hit_x[p];
+        rsp_q[p].x   <= hit_xlate[p];
       end
     end
   end
@@ -105,9 +106,9 @@ module cvt_vtlb
   assign rsp_o = rsp_q;
 
   // fill stage
-  // a fill is written one cycle after it is presented, to keep the overlap search
-  // off the miss tracker's resolve path; one held over into a fence mark cycle is
-  // dropped, because the invalidation only sees the array as it was before it
+  // fills are written a cycle late to keep the overlap search off the resolve path,
+  // and one held into a fence mark cycle is dropped because the invalidation there
+  // sees only the array from before it
   logic                     fill_valid_q;
   vtlb_fill_t               fill_q;
   logic                     fill_write;
@@ -135,7 +136,7 @@ module cvt_vtlb
 
   assign fill_write = fill_valid_q && !fence_mark_i;
 
-  // overlapping entries of the same address space, global ones overlap every asid
+  // overlap in one address space, global entries in all
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       overlap[e] = valid_q[e] && ((entry_q[e].vpn ^ fill_q.vpn) & page_mask(entry_q[e].x.psize) &
@@ -196,7 +197,7 @@ module cvt_vtlb
     end
   end
 
-  // tree pseudo-lru, hits of the last cycle in port order, then the fill
+  // tree pseudo-lru, last cycle's hits then the fill
   logic [Entries-2:0] plru_next;
 
   always_comb begin
