@@ -1,0 +1,289 @@
+Chaco-VTLB microarchitecture
+============================
+
+Chaco-VTLB computes each translation once per page and shares it among every
+element that touches the page. Elements hold a slot in an in-order scoreboard
+from the cycle they are accepted until they are released, and the permission
+check that turns a translation into a physical address or a fault is made
+only at release. Everything runs on one clock with one asynchronous reset
+domain. The behaviour at the ports is defined in the interface specification,
+and this document describes how the block produces it.
+
+::
+
+      element port                                      context   fence
+           |                                               |        |
+           v                                               v        v
+   +----------------+  lookups (4)  +-------------+   +----------------+
+   | element front  |-------------->| vector TLB  |   | context and    |
+   | end  E0 E1 E2  |               |  T1 T2      |   | fence control  |
+   +----------------+               +-------------+   +----------------+
+      | allocate       credits ^          | hit / miss   | generations,
+      v                        |          v              | mark, kill
+   +----------------+  slot   +--------------------+     |
+   | element-order  |<--------| miss tracker  (M)  |<----+
+   | fault unit     | writes, |  16 entries        |
+   | scoreboard 64  | resolve +--------------------+
+   +----------------+   grant   |  lookup ^    | walk  ^ result
+      |        |                v         |    v       |
+      v        v          +-----------+   +-------------+
+    result   fault        | shared TLB|   | page walker |<--> memory port
+                          +-----------+   | 8 slots, WC |
+                                          +-------------+
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 24 50
+
+   * - unit
+     - module
+     - job
+   * - element front end
+     - ``cvt_elem_frontend``
+     - accepts beats, checks canonical form and the bare limit, splits
+       straddling elements, groups lanes by 4 KiB page, allocates scoreboard
+       entries, issues up to four lookups a cycle, holds the credits and the
+       tag to generation binding
+   * - vector TLB
+     - ``cvt_vtlb``
+     - 32 entries, fully associative, four lookup ports, one fill port, tree
+       pseudo-LRU
+   * - shared TLB
+     - ``cvt_stlb``
+     - four single-port SRAM ways of 256 sets for 4 KiB pages, a 32-entry
+       superpage array in flops, one lookup a cycle, two-cycle hit, and the
+       fence sweep
+   * - miss tracker
+     - ``cvt_miss_tracker``
+     - 16 entries keyed by 4 KiB VPN and generation; merges misses,
+       sequences shared TLB lookups and walks, resolves pages, fills both
+       TLBs and sends the kill mask
+   * - page walker
+     - ``cvt_page_walker``
+     - eight walk slots on one memory port, a 16-entry walk cache of
+       non-leaf PTEs, PTE checks, A and D updates by compare-and-swap
+   * - element-order fault unit
+     - ``cvt_fault_unit``
+     - 64-entry scoreboard ring, lane RAMs, in-order release, release check,
+       lowest fault, squash, trim, trap flush, fault records and the D grant
+   * - context and fence control
+     - ``cvt_ctx_fence``
+     - two generations, the context and fence ports, the mark cycle and the
+       acknowledge
+
+RAMs sit behind the ``cvt_ram_1rw`` and ``cvt_ram_1r1w`` wrappers. Shared
+types and the configuration struct are in ``cvt_pkg``.
+
+Main path
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 80
+
+   * - stage
+     - cycle
+     - action
+   * - E0
+     - 0
+     - beat accepted into the front end register
+   * - E1
+     - 1
+     - canonical and bare checks, straddle split, pairwise compares of the
+       page numbers of all lane parts
+   * - E2
+     - 2
+     - longest lane run with at most four distinct pages chosen, slot
+       numbers assigned, credit and ring check, scoreboard entry allocated,
+       lane fields written to the lane RAMs, lookups registered
+   * - T1
+     - 3
+     - vector TLB compare against the array as it was at the start of the
+       cycle
+   * - T2
+     - 4
+     - hit select; a hit writes its page slot resolved and returns its
+       credit
+   * - M
+     - 5
+     - a miss matches or allocates a tracker entry and writes its page slot
+       pending, or resolved when it takes a translation at once
+   * - R1
+     - 6
+     - head entry selected, lane RAMs read
+   * - R2
+     - 7
+     - release check per lane, result register
+
+The front end compares the 4 KiB page numbers (``va[55:12]``) of every lane
+part and takes lanes in index order while the distinct pages stay within
+four. The lanes taken form one scoreboard entry with up to four page slots,
+and every lane records which slot holds each of its parts. The rest of the
+beat stays in the front end for the next cycle and ``elem_ready_o`` is low
+meanwhile. A lane that fails the canonical or bare check is resolved as a
+fault at E2 and uses no slot. A bare page resolves to the identity at E2 and
+makes no lookup. Lookups carry ``va[47:12]`` as their VPN.
+
+An instruction binds to the current generation at its first beat. After its
+trap, trim or flush the front end allocates its later beats as all-squashed
+entries that make no lookups.
+
+Credits
+-------
+
+The front end holds one credit per tracker entry (16 after reset). A lookup
+group issues only when it has a credit for every lookup in it and the ring
+has a free entry. A lookup takes its credit at E2. A T2 hit returns it in
+cycle 4, a merge or a drop returns it at M, and an allocation keeps it until
+its entry is freed. The tracker therefore never meets a full table at M and
+the path from E2 to M never stalls. An all-hit stream holds at most 12
+credits in flight, so hits run at full rate while up to four entries are
+busy.
+
+Miss tracker
+------------
+
+An entry holds the VPN, generation, store intent, a granted flag, a kept
+translation and one of these states: lookup pending, lookup in flight, walk
+pending, walking, waiting for the head. The M stage matches the two to four
+misses of the cycle in port order against the entries as they stand,
+including entries allocated by a lower port in the same cycle, so two misses
+to one page in one group or in consecutive groups share an entry.
+
+.. list-table:: M-stage outcome for a miss
+   :header-rows: 1
+   :widths: 40 60
+
+   * - matched entry
+     - page slot written
+   * - resolving in this cycle
+     - resolved with the broadcast translation, except a store when the
+       broadcast is not store-OK, which is written pending
+   * - waiting for the head
+     - resolved with the kept translation for a load, pending for a store
+   * - any other state
+     - pending; a store sets store intent
+   * - none
+     - pending on a newly allocated entry (lookup pending)
+
+Pending entries look up the shared TLB one a cycle, oldest first. A hit
+resolves the entry and a miss makes it walk pending. The walker takes walk
+pending entries oldest first. One entry resolves per cycle, choosing between
+a shared TLB hit and a walk result, and the source that loses holds its
+result.
+
+Resolution broadcasts ``res_trk``, the translation or fault, and
+``store_ok``. The fault unit writes every load slot pending on the entry, and
+every store slot only when ``store_ok`` is set. ``store_ok`` is set for a
+fault, for a translation with D set, in a build without hardware A/D update,
+and for the result of a walk issued on a grant. In the same cycle the vector
+TLB is filled, and the shared TLB too when the result came from a walk,
+provided the generation is current and the translation is valid with A set.
+Faults are never filled.
+
+An OK translation with D clear that is not store-OK leaves its entry waiting
+for the head with the translation kept. A waiting entry is freed in a cycle
+where the fault unit reports no slot pending on it (``trk_pending_i``, slot
+state at the start of the cycle) and no miss at M matches it. When the grant
+names it, it walks again with the granted flag. A shared TLB hit with D
+clear for a store returns its way, and the fill after the walk reuses that
+way.
+
+Page walker
+-----------
+
+Eight slots run independent walks on one memory port, with one request
+outstanding per slot (the memory tag is the slot number) and round-robin
+issue. A new walk looks up the walk cache for the deepest cached non-leaf PTE
+of its address space and issues its first read on the next cycle. Non-leaf
+PTEs read by a live walk of the current generation are written to the walk
+cache. Each PTE is checked as it arrives. At a leaf that needs an update, the
+slot checks permissions for its generation and sets A (and D when its entry
+holds the grant) by compare-and-swap. A lost race re-checks the returned
+value. The result is held until the tracker accepts it.
+
+Fault unit
+----------
+
+The scoreboard is a ring of 64 entries allocated at E2 in arrival order,
+which is also instruction order because instructions arrive one after the
+other. An entry holds the tag, generation, access type, flags, last-beat bit
+and four page slots. A slot is unused, pending on a tracker entry, or
+resolved with a translation or fault. Lane fields sit in one 1R1W RAM per
+lane, written at E2 and read once in R1. An entry is eligible for release
+two cycles after allocation at the earliest, so a lane RAM word is never read
+in the cycle it is written.
+
+The head entry is released when every slot its lanes use is resolved, or once
+its lowest faulting lane and every lane below it are resolved, or at once if
+its instruction has already faulted or been flushed. Release takes one entry
+a cycle and stalls while the result port is not ready. A T2 or M write can
+still arrive for an entry released at once, and it is ignored because the
+ring cannot wrap in the three cycles from E2 to M.
+
+The grant names the tracker entry on which a store lane of the head entry is
+pending, when every lower lane and that lane's first part (if the pending
+part is the second) is resolved and passes the release check, and the head
+instruction is not flushed. It stays until the entry resolves or the head
+moves. A trapping release opens the flush window, which marks every younger
+tag flushed until the trap's fault record is accepted. The fault record of an
+instruction is loaded when its last result group is transferred.
+
+Context, fences and kills
+-------------------------
+
+Two generation registers each hold satp, privilege, SUM and MXR. A context
+transfer writes the non-current generation and flips ``cur_gen`` for the
+next cycle. ``gen_tlb_ok`` clears for the non-current generation when both
+hold one ASID with a different root or mode. ``gen_fill_ok`` is set for the
+current generation only. ``gen_release`` is high for a generation that is
+not current and has no active tag, and the context port is ready only while
+it is high for the non-current generation.
+
+A fence is accepted in cycle A. Cycle A+1 is the mark cycle. In it the fence
+control drives ``fence_mark`` with the command, the vector TLB, the superpage
+array and the walk cache invalidate their covered entries, and the miss
+tracker sends the kill mask. In the mark cycle no entry resolves, no walk
+result or memory response is taken, no walk or shared TLB lookup starts, and
+no TLB or walk cache entry is written. A shared TLB response that falls in
+the mark cycle is discarded and its entry looks up again. After the mark
+cycle the shared TLB clears its valid bits (one cycle for a flush-all, one
+set for a VA form, 256 sets for an ASID form) while lookups wait and fills
+are dropped, and ``fence_ack_o`` follows the last clear. The element port is
+closed from A+1 until the acknowledge.
+
+The kill mask carries one bit per tracker entry. It is raised in the mark
+cycle for every entry whose generation's ASID the fence covers (every entry
+when rs2 is x0), and in every cycle for the entries of a released
+generation. The shared TLB drops an in-flight lookup of a killed entry. The
+walker marks every walk of a killed entry stale, in its start pipeline, in a
+slot or holding a result. A stale walk keeps its slot until its outstanding
+response arrives, then frees it and delivers nothing, so the tracker needs
+no stale bit. A killed entry returns to lookup pending after a fence, with
+its kept translation and grant dropped, and is freed after a generation
+release. Lookups of a released generation that reach M are dropped and their
+credits returned.
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - target
+     - how the design meets it
+   * - resident throughput
+     - one entry of eight lanes a cycle from E2 to release, 12 credits in
+       flight, eight cycles from beat to result
+   * - miss overlap
+     - eight rounds of eight parallel leaf reads at 40 cycles, at most four
+       cycles from a response to the slot's next request, about 370 cycles
+   * - fence bound
+     - a one-cycle mark and a sweep of 256 sets, no wait on walks, about 262
+       cycles
+   * - address-space switch
+     - the write goes to the idle generation in one cycle and nothing drains

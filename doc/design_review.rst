@@ -1,0 +1,242 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work
+began, and again after its first revision. Each finding below is a concrete
+case that broke the plan. The fix is now part of the architecture and of the
+interface specification. The test column names the top-level test, unit test
+or run that covers the case. A test marked open has not been written yet.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix, or reason for none
+     - test or run
+   * - 1
+     - A gather and a scatter miss the same page with A set and D clear. The
+       scatter merges into the gather's miss and sets store intent. The walk
+       needs D but the head is a load, so no grant comes, the miss never
+       resolves and the gather never releases. In a variant the scatter
+       faults early and its later lanes are squashed, so the miss waits for
+       the head forever, leaks a tracker entry and keeps its generation busy.
+     - high
+     - A D-clear translation resolves load slots only. The entry keeps it for
+       later loads, waits for the head for its stores, and is freed without
+       a fill when no slot is pending on it.
+     - ``test_finding_1`` (open), both orders and the squashed-store variant.
+       Protocol models: messages and resolve pipeline, pass
+   * - 2
+     - The D grant ignored lower-lane faults and permissions. (a) Lane 0
+       page-faults while lane 1, a store to a D-clear page, waits for a grant
+       that never comes. (b) Lane 0 resolves but fails its U, SUM or W check
+       at release, while lane 4's page is granted and D is set for a store
+       that never happens.
+     - high
+     - The grant needs a store lane of the head entry pending on the miss,
+       with every lower lane (and that lane's first part) resolved and
+       passing the release check. The head is released once its lowest
+       faulting lane and every lane below it are resolved.
+     - ``test_finding_2`` (open), cases (a) and (b), with PTE memory compared
+       after the run
+   * - 3
+     - A lookup saw its page tracked at E1 and took no credit. The entry
+       resolved before M, the credit went to another group, and the lookup
+       met a full tracker at M. The pipeline cannot stall, so a lookup is
+       lost or an entry overwritten.
+     - high
+     - Every lookup takes a credit at E2. A hit returns it at T2 and a merge
+       at M.
+     - ``test_finding_3`` (open), full tracker with a resolution in every
+       cycle from E2 to M; assertion that allocation never finds the tracker
+       full. Protocol model: resolve pipeline, pass
+   * - 4
+     - A fence is accepted in cycle A. In A+1 a covered walk resolves and
+       fills the vector TLB, or writes the walk cache, or a walk starts from
+       a walk cache entry before its removal. The removal works on the
+       arrays as of the start of A+1, so the new entry survives the fence.
+     - high
+     - In the cycle after acceptance (the mark cycle) nothing resolves,
+       fills or starts a walk. Results held over it meet the stale mark and
+       are discarded.
+     - ``test_finding_4`` (open), fence in each cycle around a walk's last
+       response, and an ASID fence while a walk is between levels on a
+       removed walk cache entry. Protocol models: messages and resolve
+       pipeline, pass
+   * - 5
+     - Both generations use ASID 0 with different roots. A satp write and
+       then a flush-all fence restart the older gather's walk. The walk
+       under the old root fills ASID 0 entries, and a gather after the
+       acknowledge hits them with the old physical address.
+     - high
+     - When the generations share an ASID with a different root or mode,
+       the non-current one matches no TLB or walk cache entry and fills
+       nothing.
+     - ``test_finding_5`` (open), satp write while an older gather waits on a
+       walk, one ASID and two roots. Protocol model: messages, pass
+   * - 6
+     - A gather that faults early retires its tag, but its leftover misses
+       keep its generation busy while memory withholds responses, so the
+       next satp write waits.
+     - medium
+     - When a generation that is not current loses its last instruction,
+       its misses are freed and their walks go stale.
+     - ``test_finding_6`` (open), satp write after an early-faulting gather
+       with responses withheld
+   * - 7
+     - Two satp writes in a row while the older generation still has an
+       instruction in flight stall the context port for as long as that
+       instruction takes.
+     - medium
+     - None. The requirements fix two generations. The stall is specified
+       and the switch target is measured with the idle generation free.
+     - ``test_finding_7`` (open), switch target, and a second write that
+       waits and then lands
+   * - 8
+     - A gather over one resident 2 MiB page, eight distinct 4 KiB frames per
+       beat, takes two cycles a beat.
+     - medium
+     - None. Four lookup ports and a page compare before lookup are fixed by
+       the requirements, so pages are told apart by 4 KiB number. The
+       throughput target is measured with 4 KiB pages and this case is a
+       listed limitation.
+     - ``test_finding_8`` (open), superpage figure reported beside the target
+   * - 9
+     - Single-beat instructions are capped at about four elements a cycle,
+       because four tags each stay busy until their fault record.
+     - medium
+     - None. The tag is the vector unit's instruction identifier and is
+       retired only with its fault record. The target is measured with
+       instructions of 64 or more elements and the cap is a listed
+       limitation.
+     - ``test_finding_9`` (open), short-instruction figure reported beside
+       the target
+   * - 10
+     - E1 as first planned (second-part page, 120 pairwise compares, cut at
+       four, slot numbers, credits, allocation) is about 4 ns against 3.0 ns.
+     - medium
+     - The front end is split into E1 (split and compares) and E2 (cut,
+       slots, credits, allocation).
+     - synthesis and timing of the full-size design (open)
+   * - 11
+     - An all-squashed or bare entry allocated into an empty ring is
+       released in the next cycle, when the lane RAM is read in the cycle it
+       is written and returns the old word.
+     - medium
+     - An entry is eligible for release no earlier than two cycles after
+       allocation.
+     - ``test_finding_11`` (open), beats after a fault and bare beats into an
+       empty ring; assertion that no lane RAM word is read in the cycle it is
+       written
+   * - 12
+     - After a D update the fill adds a second copy of the page beside the
+       D-clear one, and the lowest way keeps returning the old copy, so every
+       store miss walks again.
+     - low
+     - A shared TLB hit with D clear for a store returns its way, and the
+       fill after the walk overwrites that way.
+     - shared TLB unit test and ``test_finding_12`` (open), walk count for
+       repeated stores to one page
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix, or reason for none
+     - test or run
+   * - 1
+     - Generation 0 (ASID 5) faults at element 0 while element 1's walk is
+       out. The fault record is accepted, so generation 0 is idle but still
+       current. A context write makes generation 1 current, and a second
+       one loads ASID 9 into generation 0. Cleanup ran only when an already
+       non-current generation lost its last instruction, so it never ran,
+       and a new gather matches the old miss and gets ASID 5's page.
+     - high
+     - In every cycle in which a generation is not current and has no
+       active instruction, its misses are freed, their walks and shared TLB
+       lookups are killed, and its lookups reaching M are dropped. A
+       generation is written only in that state.
+     - ``test_review2_case_1`` (open). Protocol model: messages, pass
+   * - 2
+     - A load miss on a writable page with D clear walks without store
+       intent. A store to the page reaches M in the cycle the load's miss
+       resolves, takes the translation directly, and is performed while the
+       PTE still has D clear.
+     - high
+     - The resolution carries a store-OK flag (D set, or a fault). A store
+       joining in the resolve cycle without it stays pending, and a D-clear
+       translation always leaves its entry waiting for the head.
+     - ``test_review2_case_2`` (open). Protocol model: resolve pipeline, pass
+   * - 3
+     - Generation 0 (ASID 5, root A) has a walk out. satp moves to ASID 7,
+       and software fences ASID 5 to recycle it. The restarted walk from
+       root A fills both TLBs under ASID 5. satp is then loaded with ASID 5
+       and root B, and the next access hits the root A entry.
+     - high
+     - Only the current generation fills the TLBs and the walk cache. A
+       non-current generation still resolves its own slots.
+     - ``test_review2_case_3`` (open). Protocol model: messages, pass
+   * - 4
+     - A scatter's store waits on a waiting entry. Another lane of the
+       scatter faults, so the store is squashed and the entry is freed. In
+       the same cycle a younger store to the page merges at M into the
+       freed entry and hangs, or later takes another page's translation.
+     - high
+     - A waiting entry is freed only in a cycle where no slot is pending on
+       it and no lookup at M matches it.
+     - ``test_review2_case_4`` (open). Protocol model: resolve pipeline, pass
+   * - 5
+     - Without hardware A/D update, a load and a store to a clean page share
+       a miss. The walker turns D clear for the store into a page fault and
+       the load takes it, or the store merges late and takes the D-clear
+       translation.
+     - high
+     - In that build the walker returns a leaf with A or D clear as a
+       translation, and the release check faults any access with A clear and
+       any store with D clear.
+     - ``test_review2_case_5`` (open), build without hardware A/D update
+   * - 6
+     - An older gather traps. A younger scatter, already in the scoreboard,
+       becomes the head, is granted, and sets D on a page that it never
+       writes architecturally.
+     - high
+     - From a trapping element's release until its fault record is
+       accepted, every younger instruction is flushed. It makes no more
+       lookups, gets no grant, returns its elements squashed and sends a
+       record with outcome Flush.
+     - ``test_review2_case_6`` (open). Protocol model: messages, pass
+
+Protocol models
+---------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix, or reason for none
+     - test or run
+   * - 1
+     - Hardware A/D update is built. A store goes to a page with R set, W
+       clear, A set and D clear. The walk cannot set D, so the translation is
+       not store-OK and the entry waits for the head. The grant restarts the
+       walk, which again cannot set D, and the entry cycles between waiting
+       and walking while the store never resolves.
+     - high
+     - The result of a walk issued on a grant is store-OK and resolves every
+       slot. The store then fails its release check with cause 15.
+     - ``test_model_case_1`` (open). Protocol model: messages, liveness pass

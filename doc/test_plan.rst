@@ -1,0 +1,307 @@
+Chaco-VTLB test plan
+====================
+
+Chaco-VTLB is verified at two levels. The top-level testbench drives
+``cvt_tb_top`` from C++ and checks every result, fault record, memory request
+and fence acknowledge against the transaction-level reference model, whose
+page-table memory randomizes response latency and order. The four hardest
+units have testbenches of their own, with their own reference models: the
+element-order fault unit, the miss tracker, the page walker and the shared
+TLB. Spike programs replayed through the top level give the independent check
+of trap cause, tval and vstart.
+
+Every test is self-checking and runs on a fixed seed, with assertions on and
+from a random initial state. Expected values come from the model or from
+Spike, never from the design.
+
+Testbenches
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 24 28
+
+   * - testbench
+     - design under test
+     - builds
+     - runs
+   * - top level
+     - ``cvt_top``
+     - default, no hardware A/D update
+     - directed tests on seed 1, ``random`` on seeds 0 to 11,
+       ``random_long`` on seeds 21 to 23, five directed tests and ``random``
+       on seeds 31 to 34 without hardware A/D update, every case file
+   * - fault unit
+     - ``cvt_fault_unit``
+     - default, no hardware A/D update
+     - six seeds of each directed and random test
+   * - miss tracker
+     - ``cvt_miss_tracker``
+     - default, no hardware A/D update
+     - seeds 1 to 4
+   * - page walker
+     - ``cvt_page_walker``
+     - default, no Sv48, no NAPOT, no hardware A/D update
+     - seed 1
+   * - shared TLB
+     - ``cvt_stlb``
+     - default
+     - seed 1
+
+Coverage
+--------
+
+``make coverage`` builds every testbench with line and branch coverage,
+runs the list above, merges the counts and checks three things:
+
+- At least 90% of the coverage points of the RTL files are hit, for lines and
+  for branches separately. Points are merged by source position, so a point
+  counts as hit when any instance, build or test reaches it.
+- Every exclusion in ``dv/coverage/exclusions.tsv`` gives its reason, still
+  matches the source text it names, and removes at least one point.
+- Every cover point in the tables below is reached at least once.
+
+A cover point named ``cov_*`` is a cover property bound into ``cvt_top`` and
+counted by the simulator. A cover point named after a unit (for example
+``fault_unit: ring full``) is a counter that the unit testbench prints at the
+end of its run. The unit testbenches also fail their own run when one of
+their required counters stays at zero.
+
+A top-level test that fails still contributes its counts, because the
+coverage of a run is written when its model is torn down. The run summary
+lists every test with its status, so a figure can always be traced to the
+tests that produced it.
+
+Translation
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - 4 KiB translation under Sv39
+     - ``random``, replay of ``sv39``
+     - ``cov_page_4k``
+   * - 64 KiB NAPOT pages
+     - ``random``, replay of ``sv48_superpages``
+     - ``cov_page_64k``
+   * - 2 MiB and 1 GiB superpages
+     - ``random``, replay of ``sv48_superpages``
+     - ``cov_page_2m``, ``cov_page_1g``
+   * - 512 GiB pages under Sv48
+     - replay of ``sv48_superpages``, ``random``
+     - ``cov_page_512g``, ``cov_sv48``
+   * - bare translation and the bare address limit
+     - ``noncanonical_bare``, replay of ``bare``
+     - ``cov_bare``
+   * - element straddling two pages
+     - ``straddle_fault``
+     - ``cov_straddle``
+   * - four vector TLB hits in one cycle
+     - ``throughput``
+     - ``cov_vtlb_four_hits``
+   * - more than four pages in a beat stall the address generator
+     - ``throughput``, ``random``
+     - ``cov_elem_stall``
+   * - shared TLB hit for 4 KiB pages and for superpages
+     - ``random``, shared TLB unit test
+     - ``cov_stlb_hit``, ``cov_stlb_superpage_hit``,
+       ``miss_tracker: shared tlb hit``
+   * - misses merged on one page and generation
+     - ``miss_overlap``, ``random``, miss tracker unit test
+     - ``cov_merge``, ``miss_tracker: four merges in one cycle``
+   * - miss tracker full
+     - miss tracker unit test
+     - ``miss_tracker: allocation takes the last free entry``
+   * - eight walks outstanding on the memory port
+     - ``miss_overlap``, ``fence_bound``
+     - ``cov_memory_full``
+   * - walk cache hit and levels, walker unit test
+     - page walker unit test (``walk_cache_levels``)
+     - ``page_walker: walks``
+   * - memory access error on a walk
+     - ``perm_faults``, ``random``
+     - ``cov_memory_error``, ``cov_load_access_fault``,
+       ``cov_store_access_fault``
+   * - A and D update by compare-and-swap
+     - ``random``, page walker unit test
+     - ``cov_cas``, ``page_walker: cas``
+   * - compare-and-swap that loses the race and retries
+     - page walker unit test (``access_dirty``, ``random_grant``)
+     - ``page_walker: lost``
+   * - backpressure on the result, fault and memory ports
+     - ``random``, fault unit test
+     - ``cov_result_stall``, ``cov_fault_stall``, ``cov_mem_stall``,
+       ``fault_unit: result stall``, ``fault_unit: fault stall``
+
+Faults and ordering
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - page faults on loads and stores, every permission and PTE check
+     - ``perm_faults``
+     - ``cov_load_page_fault``, ``cov_store_page_fault``
+   * - trap at element 0
+     - ``perm_faults``, ``random``
+     - ``cov_trap_first``
+   * - trap above element 0, with every lower element delivered once
+     - ``fault_order``, ``random``
+     - ``cov_trap_above_first``, ``fault_unit: fault above pending``
+   * - fault-only-first load trims vl
+     - ``random``, replay of ``fof``
+     - ``cov_trim``, ``fault_unit: trim``
+   * - instruction without a fault completes
+     - every test
+     - ``cov_complete``
+   * - results released in element order as soon as they are known
+     - fault unit test
+     - ``fault_unit: early release``
+   * - scoreboard ring full
+     - fault unit test
+     - ``fault_unit: ring full``
+   * - younger instructions flushed until the trap record moves
+     - ``trap_flush_window``, ``review_store_after_trap``
+     - ``cov_flush``, ``cov_trap_window_beat``,
+       ``fault_unit: flush started in window``
+   * - fault record follows its result groups
+     - ``record_after_results``
+     - ``cov_complete``
+
+Contexts and fences
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - feature
+     - test
+     - cover point
+   * - satp write while older instructions are in flight
+     - ``satp_switch_walk``, ``address_switch``
+     - ``cov_switch_busy``, ``cov_two_generations``
+   * - both generations with one ASID and different roots
+     - ``satp_same_asid``
+     - ``cov_shared_asid``
+   * - SFENCE.VMA, all four forms
+     - ``fence_forms``, ``fence_bound``
+     - ``cov_fence_all``, ``cov_fence_asid``, ``cov_fence_va``,
+       ``cov_fence_va_asid``
+   * - fence while misses are pending
+     - ``fence_sweep``, ``random``
+     - ``cov_fence_pending_miss``, ``cov_kill``
+   * - fence with eight walks outstanding and responses withheld
+     - ``fence_bound``
+     - ``cov_fence_full_memory``
+   * - walk response in the mark cycle is dropped and the walk reissued
+     - ``fence_sweep``
+     - ``cov_mark_response``, ``miss_tracker: walk result discarded, entry killed``
+   * - reset under traffic
+     - ``reset_traffic``, fault unit and miss tracker unit tests
+     - ``cov_reset_traffic``, ``miss_tracker: reset in mid-traffic``
+
+Corner cases of the specification
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - case
+     - test
+     - cover point
+   * - an element straddling into a faulting page
+     - ``straddle_fault``
+     - ``cov_straddle``, ``fault_unit: second part fault``
+   * - an ASID fence while a walk is between levels on a walk cache entry
+       that the fence removes
+     - ``fence_walk_cache``
+     - ``cov_fence_asid``, ``cov_fence_pending_miss``
+   * - a satp write while an older gather waits on a walk
+     - ``satp_switch_walk``
+     - ``cov_switch_busy``
+   * - element 5 faulting before a slower miss on element 2 returns
+     - ``fault_order``
+     - ``cov_trap_above_first``
+   * - global pages surviving an ASID fence
+     - ``global_asid_fence``
+     - ``cov_fence_asid``
+
+Design review cases
+-------------------
+
+The findings are those of the design review, first and second review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 28 32
+
+   * - finding
+     - test
+     - cover point
+   * - first review 1, load and store on a D-clear page
+     - ``dgrant_load_store``
+     - ``cov_grant``, ``miss_tracker: resolution of loads only, entry waits``
+   * - first review 2, the D grant waits for lower lanes
+     - ``dgrant_lower_lanes``
+     - ``fault_unit: grant cycles``
+   * - first review 3, credit taken at E2
+     - miss tracker unit test
+     - ``miss_tracker: allocation after credits ran out at e2, resolutions in every cycle to m``
+   * - first review 4, fence in every cycle around a walk's last response
+     - ``fence_sweep``, ``fence_walk_cache``
+     - ``cov_mark_response``, ``miss_tracker: walk result held over the mark cycle``
+   * - first review 5, one ASID with two roots
+     - ``satp_same_asid``
+     - ``cov_shared_asid``
+   * - first review 6, satp write after an early-faulting gather
+     - ``random``
+     - ``miss_tracker: released in state walking``
+   * - first review 7, second satp write waits and then lands
+     - ``address_switch``
+     - ``cov_two_generations``
+   * - first review 8 and 9, superpage and short-instruction figures
+     - ``throughput``
+     - none, the figures are printed beside the target
+   * - first review 11, release no earlier than two cycles after allocation
+     - fault unit test
+     - ``fault_unit: bare at alloc+2``
+   * - first review 12, store after its D update walks no more
+     - ``store_walk_count``, shared TLB unit test
+     - ``cov_stlb_fill_kept_way``, ``miss_tracker: stlb fill into kept way``
+   * - second review 1, generation reuse with a leftover walk
+     - ``review_gen_reuse``
+     - ``miss_tracker: lookup dropped at m, generation released``
+   * - second review 2, store joins a resolving load
+     - ``review_store_resolving``
+     - ``miss_tracker: store merged in the resolve cycle of a d-clear translation``
+   * - second review 3, older generation and a recycled ASID
+     - ``review_recycled_asid``
+     - ``miss_tracker: translation resolved without fill, generation not current``
+   * - second review 4, store merges as a waiting entry is freed
+     - ``review_merge_freed``
+     - ``miss_tracker: store matched a waiting entry in its free cycle``
+   * - second review 5, load and store merged on a D-clear page without
+       hardware A/D update
+     - ``review_noad_merge`` (build without hardware A/D update)
+     - ``cov_store_page_fault``
+   * - second review 6, younger store after an older trap
+     - ``review_store_after_trap``
+     - ``cov_flush``
+
+Targets
+-------
+
+The four targets of the specification are measured by their own tests, which
+fail when a target is missed: ``throughput`` (resident throughput),
+``miss_overlap`` (miss overlap), ``fence_bound`` (fence bound) and
+``address_switch`` (address-space switch).
