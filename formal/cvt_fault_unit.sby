@@ -1,0 +1,22 @@
+[options]
+# bounded: 14 cycles from reset, the deepest that finishes in about two minutes
+mode bmc
+depth 14
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --top cvt_fault_unit_formal cvt_pkg.sv cvt_ram_1r1w.sv cvt_fault_slots.sv cvt_fault_lane.sv cvt_fault_unit.sv cvt_fault_unit_props.sv cvt_fault_unit_formal.sv
+prep -top cvt_fault_unit_formal
+memory_map
+opt -fast
+
+[files]
+../rtl/cvt_pkg.sv
+../rtl/cvt_ram_1r1w.sv
+../rtl/cvt_fault_slots.sv
+../rtl/cvt_fault_lane.sv
+../rtl/cvt_fault_unit.sv
+cvt_fault_unit_props.sv
+cvt_fault_unit_formal.sv

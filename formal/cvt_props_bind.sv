@@ -1,0 +1,104 @@
+bind cvt_ctx_fence cvt_ctx_fence_props u_ctx_fence_props (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .ctx_valid_i      (ctx_valid_i),
+    .ctx_ready_o      (ctx_ready_o),
+    .fence_valid_i    (fence_valid_i),
+    .fence_ready_o    (fence_ready_o),
+    .fence_ack_o      (fence_ack_o),
+    .tag_active_i     (tag_active_i),
+    .tag_gen_i        (tag_gen_i),
+    .gen_ctx_o        (gen_ctx_o),
+    .cur_gen_o        (cur_gen_o),
+    .fence_busy_o     (fence_busy_o),
+    .fence_mark_o     (fence_mark_o),
+    .stlb_fence_done_i(stlb_fence_done_i)
+);
+
+bind cvt_page_walker cvt_page_walker_props #(
+    .Cfg(Cfg)
+) u_page_walker_props (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .req_valid_i    (req_valid_i),
+    .req_i          (req_i),
+    .req_ready_o    (req_ready_o),
+    .rsp_valid_o    (rsp_valid_o),
+    .rsp_o          (rsp_o),
+    .rsp_ready_i    (rsp_ready_i),
+    .kill_i         (kill_i),
+    .fence_mark_i   (fence_mark_i),
+    .mem_req_valid_o(mem_req_valid_o),
+    .mem_req_o      (mem_req_o),
+    .mem_req_ready_i(mem_req_ready_i),
+    .mem_rsp_valid_i(mem_rsp_valid_i),
+    .mem_rsp_i      (mem_rsp_i),
+    .mem_rsp_ready_o(mem_rsp_ready_o),
+    .cache_valid    (u_cache.valid_q),
+    .cache_entries  (u_cache.entry_q)
+);
+
+bind cvt_miss_tracker cvt_miss_tracker_props #(
+    .Cfg(Cfg)
+) u_miss_tracker_props (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .res_valid_o      (res_valid_o),
+    .res_o            (res_o),
+    .vtlb_fill_valid_o(vtlb_fill_valid_o),
+    .stlb_req_valid_o (stlb_req_valid_o),
+    .stlb_rsp_valid_i (stlb_rsp_valid_i),
+    .stlb_rsp_i       (stlb_rsp_i),
+    .stlb_fill_valid_o(stlb_fill_valid_o),
+    .walk_req_valid_o (walk_req_valid_o),
+    .walk_rsp_valid_i (walk_rsp_valid_i),
+    .walk_rsp_i       (walk_rsp_i),
+    .walk_rsp_ready_o (walk_rsp_ready_o),
+    .kill_o           (kill_o),
+    .gen_ctx_i        (gen_ctx_i),
+    .gen_release_i    (gen_release_i),
+    .fence_mark_i     (fence_mark_i),
+    .fence_cmd_i      (fence_cmd_i),
+    .valid_q          (valid_q),
+    .key_q            (key_q),
+    .m_alloc          (m_alloc),
+    .alloc_pick       (alloc_pick)
+);
+
+bind cvt_fault_unit cvt_fault_unit_props #(
+    .Cfg(Cfg)
+) u_fault_unit_props (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_valid_i (alloc_valid_i),
+    .alloc_i       (alloc_i),
+    .alloc_ready_o (alloc_ready_o),
+    .result_valid_o(result_valid_o),
+    .result_o      (result_o),
+    .result_ready_i(result_ready_i),
+    .fault_valid_o (fault_valid_o),
+    .fault_o       (fault_o),
+    .fault_ready_i (fault_ready_i),
+    .trap_window_o (trap_window_o),
+    .grant_valid_o (grant_valid_o),
+    .grant_trk_o   (grant_trk_o),
+    .head_valid    (head_valid),
+    .head_store    (head_store),
+    .head_squashed (head_squashed),
+    .head_lane     (head_lane),
+    .slot_pending  (slot_pending),
+    .slot_trk      (slot_trk)
+);
+
+bind cvt_top cvt_credit_props #(
+    .Cfg(Cfg)
+) u_credit_props (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .frontend_credit (u_elem_frontend.credit_q),
+    .lookup_flight_t1(lk_valid),
+    .lookup_flight_t2(t2_valid),
+    .lookup_flight_m (u_miss_tracker.m_valid_q),
+    .trk_valid       (u_miss_tracker.valid_q),
+    .credit_ret      (credit_ret)
+);
