@@ -19,6 +19,7 @@ module cvt_elem_frontend
     output logic      [ NumTags-1:0] tag_gen_o,
     input  logic      [ NumTags-1:0] tag_squash_i,
     input  logic      [ NumTags-1:0] tag_done_i,
+    input  logic                     trap_window_i,
     output logic                     sb_alloc_valid_o,
     output sb_alloc_t                sb_alloc_o,
     input  logic                     sb_alloc_ready_i,
@@ -83,6 +84,8 @@ module cvt_elem_frontend
   // instruction tags
   logic        [   NumTags-1:0]            tag_active_q;
   logic        [   NumTags-1:0]            tag_gen_q;
+  logic        [   NumTags-1:0]            tag_alloc_q;
+  logic        [   NumTags-1:0]            tag_flush_q;
   logic                                    open_q;
 
   // element port and E0
@@ -109,6 +112,7 @@ module cvt_elem_frontend
   logic                                    e1_started_q;
   logic                                    e1_done;
 
+  logic                                    flush;
   logic                                    squash;
   logic        [     Parts-1:0]            part_run;
   logic        [     Parts-1:0]            part_new;
@@ -117,9 +121,11 @@ module cvt_elem_frontend
   slot_t       [     Parts-1:0]            part_slot;
   pgnum_t      [     Parts-1:0]            part_page;
   logic        [     Parts-1:0]            part_fault;
+  logic        [     Lanes-1:0]            lane_fit;
   logic        [     Lanes-1:0]            lane_take;
   logic                                    beat_done;
 
+  logic        [  NumSlots-1:0]            slot_fit;
   logic        [  NumSlots-1:0]            slot_used;
   logic        [  NumSlots-1:0]            slot_init;
   logic        [  NumSlots-1:0]            slot_lookup;
@@ -128,6 +134,7 @@ module cvt_elem_frontend
 
   // credits
   logic        [   CreditW-1:0]            credit_q;
+  logic        [PortCountW-1:0]            credit_fit;
   logic        [PortCountW-1:0]            credit_need;
   logic        [PortCountW-1:0]            credit_hits;
   logic                                    credit_ok;
@@ -181,6 +188,33 @@ module cvt_elem_frontend
 
   assign tag_active_o = tag_active_q;
   assign tag_gen_o = tag_gen_q;
+
+  // trap flush marks
+  // The fault unit learns of an instruction only at its first allocation, so
+  // a tag that meets a trap window before then is marked here and all of its
+  // entries are allocated flushed.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_alloc_q <= '0;
+      tag_flush_q <= '0;
+    end else begin
+      for (int t = 0; t < NumTags; t++) begin
+        if (in_fire && in_beat.first && elem_i.tag == tag_t'(t)) begin
+          tag_alloc_q[t] <= 1'b0;
+          tag_flush_q[t] <= trap_window_i;
+        end else begin
+          if (alloc_fire && e1_q.tag == tag_t'(t)) begin
+            tag_alloc_q[t] <= 1'b1;
+          end
+          if (tag_done_i[t]) begin
+            tag_flush_q[t] <= 1'b0;
+          end else if (trap_window_i && tag_active_q[t] && !tag_alloc_q[t]) begin
+            tag_flush_q[t] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
 
   // E0 register and skid
   // elem_ready_o depends on the skid alone, which keeps it off the E2 stall path,
@@ -323,7 +357,8 @@ module cvt_elem_frontend
 
   // E2 lane cut at the fifth page
   always_comb begin
-    squash = tag_squash_i[e1_q.tag];
+    flush  = tag_flush_q[e1_q.tag] || (trap_window_i && e1_q.first && !e1_started_q);
+    squash = tag_squash_i[e1_q.tag] || flush;
 
     for (int k = 0; k < Parts; k++) begin
       part_run[k]   = e1_part_valid_q[k] && e1_remain_q[k/2];
@@ -343,10 +378,12 @@ module cvt_elem_frontend
       new_slot[k] = slot_t'(part_count[k] - count_t'(1));
     end
 
+    // squash is applied last to keep it off the page count path
     for (int l = 0; l < Lanes; l++) begin
-      lane_take[l] = e1_remain_q[l] && (squash || part_count[2*l+1] <= count_t'(Pages));
+      lane_fit[l]  = part_count[2*l+1] <= count_t'(Pages);
+      lane_take[l] = e1_remain_q[l] && (squash || lane_fit[l]);
     end
-    beat_done = (e1_remain_q & ~lane_take) == '0;
+    beat_done = squash || (e1_remain_q & ~lane_fit) == '0;
 
     // part slots
     for (int k = 0; k < Parts; k++) begin
@@ -363,18 +400,19 @@ module cvt_elem_frontend
     end
 
     for (int s = 0; s < NumSlots; s++) begin
-      slot_used[s]  = 1'b0;
+      slot_fit[s]   = 1'b0;
       slot_page[s]  = '0;
       slot_fault[s] = 1'b0;
       if (s < Pages) begin
         for (int k = 0; k < Parts; k++) begin
-          if (part_new[k] && lane_take[k/2] && new_slot[k] == slot_t'(s)) begin
-            slot_used[s]  = !squash;
+          if (part_new[k] && lane_fit[k/2] && new_slot[k] == slot_t'(s)) begin
+            slot_fit[s]   = 1'b1;
             slot_page[s]  = slot_page[s] | part_page[k];
             slot_fault[s] = slot_fault[s] | part_fault[k];
           end
         end
       end
+      slot_used[s]   = slot_fit[s] && !squash;
       slot_init[s]   = slot_used[s] && (e1_q.bare || slot_fault[s]);
       slot_lookup[s] = slot_used[s] && !slot_init[s];
     end
@@ -382,13 +420,14 @@ module cvt_elem_frontend
 
   // credits
   always_comb begin
-    credit_need = '0;
+    credit_fit  = '0;
     credit_hits = '0;
     for (int p = 0; p < NumPorts; p++) begin
-      credit_need = credit_need + PortCountW'(slot_lookup[p]);
+      credit_fit  = credit_fit + PortCountW'(slot_fit[p] && !e1_q.bare && !slot_fault[p]);
       credit_hits = credit_hits + PortCountW'(t2_hit_i[p]);
     end
-    credit_ok = credit_sum_t'(credit_need) <= credit_sum_t'(credit_q);
+    credit_need = squash ? '0 : credit_fit;
+    credit_ok = squash || credit_sum_t'(credit_fit) <= credit_sum_t'(credit_q);
     credit_sum = credit_sum_t'(credit_q) + credit_sum_t'(credit_hits) +
         credit_sum_t'(credit_ret_i) - (alloc_fire ? credit_sum_t'(credit_need) : '0);
   end
@@ -416,6 +455,7 @@ module cvt_elem_frontend
     sb_alloc_o.first = e1_q.first && !e1_started_q;
     sb_alloc_o.last = e1_q.last && beat_done;
     sb_alloc_o.squash_all = squash;
+    sb_alloc_o.flush = flush;
 
     for (int l = 0; l < Lanes; l++) begin
       sb_alloc_o.lane[l].active = e1_q.lane[l].active && lane_take[l];

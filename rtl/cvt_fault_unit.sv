@@ -26,6 +26,7 @@ module cvt_fault_unit
   input  logic                     fault_ready_i,
   output logic      [ NumTags-1:0] tag_squash_o,
   output logic      [ NumTags-1:0] tag_done_o,
+  output logic                     trap_window_o,
   output logic      [  MaxTrk-1:0] trk_pending_o,
   output logic                     grant_valid_o,
   output trk_t                     grant_trk_o
@@ -277,10 +278,13 @@ module cvt_fault_unit
 
   // Every instruction that is open at some cycle of a trap's flush window is
   // flushed, including one whose first entry is allocated inside the window.
+  // The front end marks an instruction that met the window before its first
+  // allocation, and such an entry flushes its tag whenever it arrives.
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
-      flush_set[t] = flush_active_q && (tag_t'(t) != flush_tag_q) &&
-          (open_q[t] || (alloc_fire && alloc_i.first && (alloc_i.tag == tag_t'(t))));
+      flush_set[t] = (flush_active_q && (tag_t'(t) != flush_tag_q) &&
+          (open_q[t] || (alloc_fire && alloc_i.first && (alloc_i.tag == tag_t'(t))))) ||
+          (alloc_fire && alloc_i.flush && (alloc_i.tag == tag_t'(t)));
     end
   end
 
@@ -330,10 +334,12 @@ module cvt_fault_unit
   logic    result_valid_q;
   fault_t  fault_q;
   logic    fault_valid_q;
+  logic    result_last_q;
+  logic    fault_fire;
 
   assign settled = head_squashed || lanes_done || fault_reached;
   assign result_space = !result_valid_q || result_ready_i;
-  assign fault_space = !fault_valid_q || fault_ready_i;
+  assign fault_space = !fault_valid_q || fault_fire;
   assign release_fire = head_valid && settled && result_space && (!head_last || fault_space);
 
   assign entry_fault = !head_squashed && fault_found;
@@ -454,27 +460,36 @@ module cvt_fault_unit
     end
   end
 
+  assign trap_window_o = flush_active_q;
+
   always_comb begin
     for (int t = 0; t < NumTags; t++) begin
-      tag_squash_o[t] = squash_q[t] || (flush_active_q && open_q[t] && (tag_t'(t) != flush_tag_q));
-      tag_done_o[t]   = fault_valid_q && fault_ready_i && (fault_q.tag == tag_t'(t));
+      tag_squash_o[t] = squash_q[t] || (flush_active_q && (tag_t'(t) != flush_tag_q));
+      tag_done_o[t]   = fault_fire && (fault_q.tag == tag_t'(t));
     end
   end
 
   // output registers
+  // The record is loaded with the last group of its instruction but stays
+  // hidden while that group is held, so both valids come from flops.
+  assign fault_fire = fault_valid_o && fault_ready_i;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       result_valid_q <= 1'b0;
+      result_last_q  <= 1'b0;
       fault_valid_q  <= 1'b0;
     end else begin
       if (release_fire) begin
         result_valid_q <= 1'b1;
+        result_last_q  <= head_last;
       end else if (result_ready_i) begin
         result_valid_q <= 1'b0;
+        result_last_q  <= 1'b0;
       end
       if (release_fire && head_last) begin
         fault_valid_q <= 1'b1;
-      end else if (fault_ready_i) begin
+      end else if (fault_fire) begin
         fault_valid_q <= 1'b0;
       end
     end
@@ -493,7 +508,7 @@ module cvt_fault_unit
 
   assign result_valid_o = result_valid_q;
   assign result_o = result_q;
-  assign fault_valid_o = fault_valid_q;
+  assign fault_valid_o = fault_valid_q && !(result_valid_q && result_last_q);
   assign fault_o = fault_q;
 
   // D-bit grant for the lowest waiting store lane of the head
@@ -546,6 +561,10 @@ module cvt_fault_unit
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       fault_valid_o && !fault_ready_i |=> fault_valid_o && $stable(fault_o));
   // verilog_format: on
+
+  // the record follows the last group of its instruction
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      release_fire && head_last |=> result_valid_o && !fault_valid_o);
 
   // ring never overflows
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= ring_cnt_t'(Entries));

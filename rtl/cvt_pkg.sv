@@ -302,6 +302,7 @@ package cvt_pkg;
     logic                    first;
     logic                    last;
     logic                    squash_all;
+    logic                    flush;
     sb_lane_t [NumLanes-1:0] lane;
     logic [NumSlots-1:0]     slot_used;
     logic [NumSlots-1:0]     slot_init;

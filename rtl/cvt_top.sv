@@ -61,6 +61,7 @@ module cvt_top
   logic [NumTags-1:0] tag_gen;
   logic [NumTags-1:0] tag_squash;
   logic [NumTags-1:0] tag_done;
+  logic               trap_window;
 
   // scoreboard allocation
   logic      sb_alloc_valid;
@@ -156,6 +157,7 @@ module cvt_top
     .tag_gen_o       (tag_gen),
     .tag_squash_i    (tag_squash),
     .tag_done_i      (tag_done),
+    .trap_window_i   (trap_window),
     .sb_alloc_valid_o(sb_alloc_valid),
     .sb_alloc_o      (sb_alloc),
     .sb_alloc_ready_i(sb_alloc_ready),
@@ -295,6 +297,7 @@ module cvt_top
     .fault_ready_i  (fault_ready_i),
     .tag_squash_o   (tag_squash),
     .tag_done_o     (tag_done),
+    .trap_window_o  (trap_window),
     .trk_pending_o  (trk_pending),
     .grant_valid_o  (grant_valid),
     .grant_trk_o    (grant_trk)

@@ -52,6 +52,7 @@ module tb_fault_unit;
   logic                     fault_ready;
   logic      [ NumTags-1:0] tag_squash;
   logic      [ NumTags-1:0] tag_done;
+  logic                     trap_window;
   logic      [  MaxTrk-1:0] trk_pending;
   logic                     grant_valid;
   trk_t                     grant_trk;
@@ -80,6 +81,7 @@ module tb_fault_unit;
       .fault_ready_i (fault_ready),
       .tag_squash_o  (tag_squash),
       .tag_done_o    (tag_done),
+      .trap_window_o (trap_window),
       .trk_pending_o (trk_pending),
       .grant_valid_o (grant_valid),
       .grant_trk_o   (grant_trk)
@@ -111,6 +113,7 @@ module tb_fault_unit;
     va_t       tval;
     elem_idx_t fault_idx;
     bit        flushed;
+    bit        flush_alloc;
     int        accept;
     bit        record_out;
     tb_instr   after;
@@ -187,6 +190,7 @@ module tb_fault_unit;
   int              alloc_count;
   int              last_release;
   int              instr_count;
+  bit              shown_last;
 
   // inputs applied in the current cycle
   tb_entry         cur_alloc;
@@ -217,6 +221,7 @@ module tb_fault_unit;
   int              k_bare_pct;
   int              k_store_pct;
   int              k_fof_pct;
+  int              k_flush_alloc_pct;
   int              k_min_entries;
   int              k_max_entries;
   int              k_delay_lo;
@@ -246,6 +251,8 @@ module tb_fault_unit;
   int              cov_bare_release;
   int              cov_pending_dropped;
   int              cov_complete;
+  int              cov_record_behind_group;
+  int              cov_flush_marked;
 
   // test list
   typedef struct {
@@ -348,9 +355,21 @@ module tb_fault_unit;
     // an instruction is flushed by an older trap whose record was not yet
     // accepted when the instruction's first entry was allocated
     function bit model_flushed(tb_instr ins);
+      if (ins.flush_alloc && ins.started) return 1'b1;
       foreach (traps[i]) begin
         if (traps[i].id < ins.id && ins.started &&
             (traps[i].accept < 0 || traps[i].accept >= ins.first_alloc)) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // a trap released before this cycle whose record has not been accepted
+    function bit window_open(int t);
+      foreach (traps[i]) begin
+        if (traps[i].fault_release >= 0 && traps[i].fault_release <= cycle - 1 &&
+            traps[i].accept < 0 && int'(traps[i].tag) != t) begin
           return 1'b1;
         end
       end
@@ -501,7 +520,7 @@ module tb_fault_unit;
       end
 
       ev.releasable = ev.lanes_ok && ev.settled && !(result_valid && !result_ready) &&
-          !(e.last && fault_valid && !fault_ready);
+          !(e.last && records.size() != 0 && !(fault_valid && fault_ready));
       return ev;
     endfunction
 
@@ -646,7 +665,8 @@ module tb_fault_unit;
       int      entries;
       int      elem;
       bit      bare;
-      ins  = new_instr(chance(k_store_pct), chance(k_fof_pct), rnd(2) == 1);
+      ins = new_instr(chance(k_store_pct), chance(k_fof_pct), rnd(2) == 1);
+      ins.flush_alloc = chance(k_flush_alloc_pct);
       bare = chance(k_bare_pct);
       for (int n = 0; n < 2; n++) begin
         pool[rnd(pool.size())] = random_page().id;
@@ -703,14 +723,27 @@ module tb_fault_unit;
       return -1;
     endfunction
 
+    function bit store_allowed(res_t r);
+      gen_ctx_t ctx;
+      bit       user_ok;
+      ctx = gen_ctx[0];
+      user_ok = (ctx.priv == PrivU) ? r.x.u : (!r.x.u || ctx.sum);
+      return r.x.w && user_ok;
+    endfunction
+
     function res_t final_res(tb_page p);
       res_t r;
       r = p.res;
-      if (HwAd && r.kind == ResOk) r.x.d = 1'b1;
+      if (HwAd && r.kind == ResOk && store_allowed(r)) r.x.d = 1'b1;
       return r;
     endfunction
 
+    // a D-clear page that denies the store resolves store slots at once
     function bit needs_grant(tb_page p);
+      return HwAd && p.res.kind == ResOk && !p.res.x.d && store_allowed(p.res);
+    endfunction
+
+    function bit store_misses(tb_page p);
       return HwAd && p.res.kind == ResOk && !p.res.x.d;
     endfunction
 
@@ -777,12 +810,25 @@ module tb_fault_unit;
           record_instr.push_back(ins);
           ins.record_out = 1'b1;
           if (prev_eval.record.outcome == OutcomeComplete) cov_complete++;
+          if (ins.flush_alloc) cov_flush_marked++;
         end
+        shown_last = e.last;
       end else if (new_group) begin
         fail("result group with no entry allocated");
       end
 
-      // record appearing
+      // record appearing, never while the last group of its instruction is held
+      if (fault_valid !== (records.size() != 0 && !(result_valid && shown_last))) begin
+        fail($sformatf(
+             "fault_valid %0b with %0d records queued, last group held %0b",
+             fault_valid,
+             records.size(),
+             result_valid && shown_last
+             ));
+      end
+      if (records.size() != 0 && result_valid && shown_last && !result_ready) begin
+        cov_record_behind_group++;
+      end
       new_record = fault_valid && (!prev_fault_valid || prev_fault_fire);
       if (new_record) begin
         if (records.size() == 0) begin
@@ -790,8 +836,8 @@ module tb_fault_unit;
         end else begin
           fault_t  exp_rec;
           tb_instr ins;
-          exp_rec = records.pop_front();
-          ins = record_instr.pop_front();
+          exp_rec = records[0];
+          ins = record_instr[0];
           if (fault !== exp_rec) begin
             fail($sformatf("record of instr %0d: dut %p exp %p", ins.id, fault, exp_rec));
           end
@@ -808,8 +854,8 @@ module tb_fault_unit;
           end
         end
       end
-      if (records.size() != 0) begin
-        fail("record expected with the last group");
+      if (records.size() > 1) begin
+        fail("second record released while one is held");
         records.delete();
         record_instr.delete();
       end
@@ -848,12 +894,17 @@ module tb_fault_unit;
           exp_squash = (ins.faulted && ins.fault_release <= cycle - 1) || ins.flushed ||
               model_flushed(ins);
         end
+        exp_squash = exp_squash || window_open(t);
         if (tag_squash[t] !== exp_squash) begin
           fail($sformatf("tag_squash[%0d] %0b, expected %0b", t, tag_squash[t], exp_squash));
         end
         if (tag_done[t] !== (fault_fire && fault.tag == tag_t'(t))) begin
           fail($sformatf("tag_done[%0d] %0b", t, tag_done[t]));
         end
+      end
+
+      if (trap_window !== window_open(-1)) begin
+        fail($sformatf("trap_window %0b", trap_window));
       end
 
       // head evaluation, grant rules
@@ -874,6 +925,10 @@ module tb_fault_unit;
       prev_eval = ev;
 
       // record accepted
+      if (fault_fire && records.size() != 0) begin
+        void'(records.pop_front());
+        void'(record_instr.pop_front());
+      end
       if (fault_fire) begin
         for (int i = 0; i < instrs.size(); i++) begin
           if (instrs[i].record_out && instrs[i].accept < 0 && instrs[i].tag == fault.tag) begin
@@ -1031,7 +1086,7 @@ module tb_fault_unit;
             rsp.lk.store = e.ins.store;
             rsp.lk.sb = sb_idx_t'(e.ring);
             rsp.lk.slot = slot_t'(s);
-            if (p.resident && !(e.ins.store && needs_grant(p)) && chance(90)) begin
+            if (p.resident && !(e.ins.store && store_misses(p)) && chance(90)) begin
               rsp.hit = 1'b1;
               rsp.x   = p.res.x;
             end else begin
@@ -1140,6 +1195,7 @@ module tb_fault_unit;
           end else if (tag_squash[ins.tag]) begin
             nxt.squash_all = 1'b1;
           end
+          if (ins.flush_alloc) nxt.squash_all = 1'b1;
           cur_alloc = nxt;
         end
       end
@@ -1155,6 +1211,7 @@ module tb_fault_unit;
         a.first = cur_alloc.first;
         a.last = cur_alloc.last;
         a.squash_all = cur_alloc.squash_all;
+        a.flush = cur_alloc.ins.flush_alloc;
         for (int i = 0; i < NumLanes; i++) begin
           a.lane[i] = cur_alloc.lane[i];
         end
@@ -1198,6 +1255,7 @@ module tb_fault_unit;
       alloc_count = 0;
       instr_count = 0;
       last_release = 0;
+      shown_last = 1'b0;
       cur_alloc = null;
       cur_t2_entry = null;
       cur_m_entry = null;
@@ -1224,6 +1282,7 @@ module tb_fault_unit;
       k_bare_pct = 5;
       k_store_pct = 35;
       k_fof_pct = 25;
+      k_flush_alloc_pct = 2;
       k_min_entries = 1;
       k_max_entries = 6;
       k_delay_lo = 1;
@@ -1553,6 +1612,110 @@ module tb_fault_unit;
       expect_record(ins, OutcomeTrap, 0, CauseStorePage);
     endfunction
 
+    // the record stays hidden while the last group of its instruction is held
+    function void setup_record_behind_group();
+      tb_instr ins;
+      tb_entry e;
+      tb_page  good;
+      good = ok_page(1'b1, 2);
+      ins = new_instr(1'b0, 1'b0, 1'b0);
+      e = new_entry(ins, 1'b1, 1'b1);
+      e.page[0] = good.id;
+      for (int i = 0; i < Lanes; i++) set_lane(e, i, i, 0, 8 * i, -1, ResOk);
+      expect_record(ins, OutcomeComplete, 0, CauseNone);
+
+      ins = serial_instr(1'b0, ins);
+      ins.start_at = 60;
+      for (int n = 0; n < 3; n++) begin
+        e = new_entry(ins, n == 0, n == 2);
+        e.page[0] = good.id;
+        set_lane(e, 0, n, 0, 8 * n, -1, (n == 2) ? ResPageFault : ResOk);
+      end
+      expect_record(ins, OutcomeTrap, 2, CauseLoadPage);
+    endfunction
+
+    // instructions marked flushed by the front end, allocated after the window
+    // has closed, report a flush even with a fault of their own
+    function void setup_flush_marked();
+      tb_instr trap_ins;
+      tb_instr fof;
+      tb_instr store;
+      tb_instr later;
+      tb_entry e;
+      tb_page  good;
+      tb_page  dclear;
+      good = ok_page(1'b1, 2);
+      dclear = ok_page(1'b0, 4);
+      dclear.res.x.d = 1'b0;
+
+      trap_ins = new_instr(1'b1, 1'b0, 1'b0);
+      e = new_entry(trap_ins, 1'b1, 1'b1);
+      e.page[0] = good.id;
+      set_lane(e, 0, 0, 0, 0, -1, ResPageFault);
+      set_lane(e, 1, 1, 0, 8, -1, ResOk);
+      expect_record(trap_ins, OutcomeTrap, 0, CauseStorePage);
+
+      fof = serial_instr(1'b0, trap_ins);
+      fof.fof = 1'b1;
+      fof.flush_alloc = 1'b1;
+      for (int n = 0; n < 2; n++) begin
+        e = new_entry(fof, n == 0, n == 1);
+        e.page[0] = good.id;
+        set_lane(e, 0, n, 0, 0, -1, (n == 0) ? ResPageFault : ResOk);
+      end
+      expect_record(fof, OutcomeFlush, 0, CauseNone);
+
+      store = new_instr(1'b1, 1'b0, 1'b0);
+      store.flush_alloc = 1'b1;
+      e = new_entry(store, 1'b1, 1'b1);
+      e.page[0] = dclear.id;
+      set_lane(e, 0, 0, 0, 0, -1, ResOk);
+      expect_record(store, OutcomeFlush, 0, CauseNone);
+
+      later = serial_instr(1'b1, store);
+      e = new_entry(later, 1'b1, 1'b1);
+      e.page[0] = good.id;
+      set_lane(e, 0, 0, 0, 0, -1, ResOk);
+      expect_record(later, OutcomeComplete, 0, CauseNone);
+    endfunction
+
+    // D-clear pages that deny the store resolve store slots and fault at release
+    function void setup_dclear_denied();
+      tb_instr ins;
+      tb_entry e;
+      tb_page  no_write;
+      tb_page  other_user;
+      no_write = ok_page(1'b0, 5);
+      no_write.res.x.w = 1'b0;
+      no_write.res.x.d = 1'b0;
+      other_user = ok_page(1'b0, 7);
+      other_user.res.x.u = gen_ctx[0].priv != PrivU;
+      other_user.res.x.d = 1'b0;
+
+      ins = new_instr(1'b0, 1'b0, 1'b0);
+      e = new_entry(ins, 1'b1, 1'b1);
+      e.page[0] = no_write.id;
+      set_lane(e, 0, 0, 0, 0, -1, ResOk);
+      expect_record(ins, OutcomeComplete, 0, CauseNone);
+
+      ins = new_instr(1'b1, 1'b0, 1'b0);
+      e = new_entry(ins, 1'b1, 1'b1);
+      e.page[0] = no_write.id;
+      set_lane(e, 0, 0, 0, 0, -1, ResOk);
+      set_lane(e, 1, 1, 0, 8, -1, ResOk);
+      expect_record(ins, OutcomeTrap, 0, CauseStorePage);
+
+      ins = serial_instr(1'b1, ins);
+      e = new_entry(ins, 1'b1, 1'b1);
+      e.page[0] = other_user.id;
+      set_lane(e, 0, 0, 0, 0, -1, ResOk);
+      if (HwAd && store_allowed(other_user.res)) begin
+        expect_record(ins, OutcomeComplete, 0, CauseNone);
+      end else begin
+        expect_record(ins, OutcomeTrap, 0, CauseStorePage);
+      end
+    endfunction
+
     function void add_test(string name, longint unsigned seed);
       tests.push_back('{name: name, seed: seed});
     endfunction
@@ -1579,6 +1742,19 @@ module tb_fault_unit;
         setup_trap_flush();
       end else if (name == "grant") begin
         setup_grant();
+      end else if (name == "record_behind_group") begin
+        k_alloc_pct = 100;
+        k_fault_pct = 100;
+        k_result_pct = 100;
+        k_result_hold_from = 3;
+        k_result_hold_until = 40;
+        setup_record_behind_group();
+      end else if (name == "flush_marked") begin
+        k_result_pct = 100;
+        k_fault_hold_until = 60;
+        setup_flush_marked();
+      end else if (name == "dclear_denied") begin
+        setup_dclear_denied();
       end else if (name.substr(0, 5) == "random") begin
         setup_random(300);
       end else if (name.substr(0, 11) == "backpressure") begin
@@ -1733,6 +1909,9 @@ module tb_fault_unit;
       eng.add_test("empty_ring", 14);
       eng.add_test("trap_flush", 15);
       eng.add_test("grant", 16);
+      eng.add_test("record_behind_group", 17);
+      eng.add_test("flush_marked", 18);
+      eng.add_test("dclear_denied", 19);
     end
     if (only == "" || only == "random") begin
       for (int s = 1; s <= seeds; s++) eng.add_test($sformatf("random_%0d", s), 100 + s);
@@ -1760,11 +1939,14 @@ module tb_fault_unit;
     $display(
         "coverage: ring full %0d, result stall %0d, fault stall %0d, squash_all %0d, bare at alloc+2 %0d",
         cov_ring_full, cov_result_stall, cov_fault_stall, cov_squash_all, cov_bare_release);
+    $display("coverage: record behind its last group %0d, flushed by the front end's mark %0d",
+             cov_record_behind_group, cov_flush_marked);
     if (only == "") begin
       if (cov_release_early == 0 || cov_fault_above_pending == 0 || cov_second_part_fault == 0 ||
           cov_trap == 0 || cov_trim == 0 || cov_flush == 0 || cov_flush_in_window == 0 ||
           cov_ring_full == 0 || cov_result_stall == 0 || cov_fault_stall == 0 ||
-          cov_squash_all == 0 || cov_bare_release == 0 ||
+          cov_squash_all == 0 || cov_bare_release == 0 || cov_record_behind_group == 0 ||
+          cov_flush_marked == 0 ||
           (HwAd && (cov_grant == 0 || cov_load_only_bcast == 0 || cov_pending_dropped == 0))) begin
         $display("FAIL coverage: a required cover point was not reached");
         tests_failed++;
