@@ -64,8 +64,8 @@ runs the list above, merges the counts and checks three things:
 A cover point named ``cov_*`` is a cover property bound into ``cvt_top`` and
 counted by the simulator. A cover point named after a unit (for example
 ``fault_unit: ring full``) is a counter that the unit testbench prints at the
-end of its run. The unit testbenches also fail their own run when one of
-their required counters stays at zero.
+end of its run. The fault unit and miss tracker testbenches also fail their
+own run when one of their required counters stays at zero.
 
 A top-level test that fails still contributes its counts, because the
 coverage of a run is written when its model is torn down. The run summary
@@ -202,7 +202,7 @@ Contexts and fences
    * - fence with eight walks outstanding and responses withheld
      - ``fence_bound``
      - ``cov_fence_full_memory``
-   * - walk response in the mark cycle is dropped and the walk reissued
+   * - walk response arriving in the mark cycle is held, then dropped and the walk reissued
      - ``fence_sweep``
      - ``cov_mark_response``, ``miss_tracker: walk result discarded, entry killed``
    * - reset under traffic

@@ -1,0 +1,172 @@
+#!/usr/bin/env python3
+import argparse
+import collections
+import glob
+import os
+import re
+import sys
+
+LOG_UNITS = {"fault": "fault_unit", "trk": "miss_tracker", "walker": "page_walker"}
+WALKER_COUNTS = ("walks", "reads", "cas", "lost", "killed", "marks")
+
+
+def read_points(path):
+    with open(path, encoding="utf-8", errors="replace") as data:
+        for line in data:
+            if not line.startswith("C '"):
+                continue
+            body, count = line[3:].rstrip("\n").rsplit("' ", 1)
+            fields = dict(f.split("\x02", 1) for f in body.split("\x01") if f)
+            yield fields, int(count)
+
+
+def read_exclusions(path, sources, errors):
+    rules = []
+    with open(path, encoding="utf-8") as table:
+        for number, line in enumerate(table, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            cells = line.rstrip("\n").split("\t")
+            if len(cells) != 6 or not cells[5].strip():
+                errors.append(f"exclusions line {number}: needs file, line, kind, point, text and reason")
+                continue
+            name, lineno, kind, point, text, _ = cells
+            lines = sources.get(name)
+            if lines is None or not 0 < int(lineno) <= len(lines) or text not in lines[int(lineno) - 1]:
+                errors.append(f"exclusions line {number}: {name}:{lineno} no longer reads '{text}'")
+                continue
+            rules.append({"row": number, "file": name, "line": int(lineno), "kind": kind,
+                          "point": point, "used": 0, "hit": 0})
+    return rules
+
+
+def log_counts(log_dir):
+    counts = collections.Counter()
+    for path in glob.glob(os.path.join(log_dir, "*.log")):
+        unit = LOG_UNITS.get(os.path.basename(path).split("_")[0])
+        if unit is None:
+            continue
+        with open(path, encoding="utf-8", errors="replace") as log:
+            for line in log:
+                if unit == "fault_unit" and line.startswith("coverage:"):
+                    for item in line[len("coverage:"):].split(","):
+                        match = re.fullmatch(r"\s*(.*\S)\s+(\d+)\s*", item)
+                        if match:
+                            counts[f"{unit}: {match[1]}"] += int(match[2])
+                elif unit == "miss_tracker":
+                    match = re.fullmatch(r"\s+cover (.*\S)\s+(\d+)\s*", line)
+                    if match:
+                        counts[f"{unit}: {match[1]}"] += int(match[2])
+                elif unit == "page_walker" and re.match(r"\w+\s+pass\s", line):
+                    words = line.split()
+                    for key in WALKER_COUNTS:
+                        if key in words:
+                            counts[f"{unit}: {key}"] += int(words[words.index(key) + 1])
+    return counts
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--data", required=True)
+    parser.add_argument("--logs", required=True)
+    parser.add_argument("--exclude", required=True)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--min", type=float, default=90.0)
+    args = parser.parse_args()
+    errors = []
+
+    # rtl points, merged over instances, builds and tests by source position
+    points = {}
+    instances = collections.defaultdict(lambda: [0, 0])
+    user = collections.Counter()
+    for fields, count in read_points(args.data):
+        kind = fields.get("t", "")
+        if kind == "user":
+            user[fields.get("o", "")] += count
+            continue
+        path = fields.get("f", "")
+        if kind not in ("line", "branch") or not re.search(r"(^|/)rtl/[^/]+\.sv$", path):
+            continue
+        key = ("rtl/" + os.path.basename(path), int(fields["l"]), fields.get("n", ""), kind,
+               fields.get("o", ""))
+        points[key] = points.get(key, False) or count > 0
+        instances[kind][0] += count > 0
+        instances[kind][1] += 1
+
+    sources = {}
+    for name in {key[0] for key in points}:
+        with open(name, encoding="utf-8") as source:
+            sources[name] = source.read().split("\n")
+    rules = read_exclusions(args.exclude, sources, errors)
+
+    tally = collections.defaultdict(lambda: [0, 0, 0])
+    for key, hit in sorted(points.items()):
+        name, line, _, kind, point = key
+        rule = next((r for r in rules if r["file"] == name and r["line"] == line
+                     and r["kind"] == kind and r["point"] in ("*", point)), None)
+        if rule:
+            rule["used"] += 1
+            rule["hit"] += hit
+            tally[(name, kind)][2] += 1
+            continue
+        tally[(name, kind)][0] += hit
+        tally[(name, kind)][1] += 1
+    for rule in rules:
+        if not rule["used"]:
+            errors.append(f"exclusions line {rule['row']}: matches no coverage point")
+        if rule["hit"]:
+            print(f"note: exclusions line {rule['row']} removes {rule['hit']} point(s) that were hit")
+
+    # figures
+    def percent(hit, total):
+        return 100.0 * hit / total if total else 100.0
+
+    print(f"{'file':32} {'lines':>16} {'branches':>16} {'excluded':>9}")
+    totals = {"line": [0, 0, 0], "branch": [0, 0, 0]}
+    for name in sorted(sources):
+        cells = []
+        for kind in ("line", "branch"):
+            hit, total, excluded = tally[(name, kind)]
+            for i, value in enumerate((hit, total, excluded)):
+                totals[kind][i] += value
+            cells.append(f"{hit:5}/{total:<5} {percent(hit, total):5.1f}%")
+        excluded = tally[(name, "line")][2] + tally[(name, "branch")][2]
+        print(f"{name:32} {cells[0]:>16} {cells[1]:>16} {excluded:9}")
+    cells = [f"{totals[k][0]:5}/{totals[k][1]:<5} {percent(*totals[k][:2]):5.1f}%" for k in totals]
+    print(f"{'total':32} {cells[0]:>16} {cells[1]:>16} {totals['line'][2] + totals['branch'][2]:9}")
+    cells = [f"{instances[k][0]:5}/{instances[k][1]:<5} {percent(*instances[k]):5.1f}%" for k in totals]
+    print(f"{'by instance, no exclusions':32} {cells[0]:>16} {cells[1]:>16}")
+    if not points:
+        errors.append("no rtl coverage points in the merged data")
+    for kind, label in (("line", "line"), ("branch", "branch")):
+        if percent(*totals[kind][:2]) < args.min:
+            errors.append(f"{label} coverage {percent(*totals[kind][:2]):.1f}% is under {args.min:g}%")
+
+    # cover points named in the test plan
+    with open(args.plan, encoding="utf-8") as plan:
+        text = plan.read()
+    wanted = re.findall(r"``(cov_\w+|(?:fault_unit|miss_tracker|page_walker): [^`]+)``", text)
+    counts = log_counts(args.logs)
+    missed = 0
+    for name in dict.fromkeys(wanted):
+        if name.startswith("cov_"):
+            found = [v for k, v in user.items() if k == name or k.endswith("." + name)]
+            count = sum(found) if found else None
+        else:
+            count = counts.get(name)
+        if not count:
+            missed += 1
+            state = "not found" if count is None else "not reached"
+            errors.append(f"cover point {name} {state}")
+    print(f"cover points: {len(dict.fromkeys(wanted)) - missed} of {len(dict.fromkeys(wanted))} reached")
+    if not wanted:
+        errors.append("the test plan lists no cover points")
+
+    for error in errors:
+        print("FAIL " + error)
+    print("coverage: " + ("FAIL" if errors else "PASS"))
+    return 1 if errors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

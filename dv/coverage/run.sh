@@ -1,0 +1,68 @@
+#!/bin/sh
+# usage: dv/coverage/run.sh COV_DIR [jobs], from the repository root after the coverage builds
+dir=$1
+jobs=${2:-2}
+spike=${SPIKE_OUT:-build/spike}
+logs=$dir/logs
+data=$dir/data
+runs=$dir/runs.txt
+results=$dir/results.txt
+
+rm -rf "$logs" "$data" "$dir/merged.dat" "$dir/annotated"
+mkdir -p "$logs" "$data"
+
+# top-level tests as dv/tb/run_tests.sh lists them, then the unit testbenches on their own seeds
+{
+  for t in $("$dir/top_ad/cvt_tb" list | awk '$1 !~ /^random/ {print $1}'); do
+    echo "top_$t top_ad/cvt_tb $t --seed 1"
+  done
+  for seed in 0 1 2 3 4 5 6 7 8 9 10 11; do echo "top_random_$seed top_ad/cvt_tb random --seed $seed"; done
+  for seed in 21 22 23; do echo "top_random_long_$seed top_ad/cvt_tb random_long --seed $seed"; done
+  for t in perm_faults review_noad_merge straddle_fault noncanonical_bare reset_traffic; do
+    echo "noad_$t top_noad/cvt_tb_noad $t --seed 1"
+  done
+  for seed in 31 32 33 34; do echo "noad_random_$seed top_noad/cvt_tb_noad random --seed $seed"; done
+  for f in dv/tests/cases/*.case "$spike"/cases/*.case; do
+    [ -f "$f" ] && echo "replay_$(basename "$f" .case) top_ad/cvt_tb --replay $f"
+  done
+  for b in default hwad0; do echo "fault_$b fault_$b/Vtb_fault_unit +seeds=6"; done
+  for b in default hwad0; do
+    for seed in 1 2 3 4; do echo "trk_${b}_$seed trk_$b/Vtb_miss_tracker +seed=$seed"; done
+  done
+  echo "stlb_1 stlb_default/Vtb_stlb +seed=1"
+  for b in default no_sv48 no_napot no_hw_ad; do echo "walker_${b}_1 walker_$b/Vcvt_page_walker_tb +seed=1"; done
+} > "$runs"
+
+# one line a run, each writing its counts under data/NAME
+xargs -P "$jobs" -L 1 sh -c '
+  name=$1 bin=$2; shift 2
+  out=$0/data/$name
+  mkdir -p "$out"
+  case $name in
+    top_*|noad_*|replay_*) CVT_COV_DIR=$out timeout 300 "$0/$bin" "$@" > "$0/logs/$name.log" 2>&1 ;;
+    walker_*) timeout 300 "$0/$bin" "$@" +coverage="$out/walker" > "$0/logs/$name.log" 2>&1 ;;
+    *) timeout 300 "$0/$bin" "$@" +verilator+coverage+file+"$out/cov.dat" > "$0/logs/$name.log" 2>&1 ;;
+  esac
+  rc=$?
+  files=$(ls "$out" | wc -l)
+  if [ $rc -eq 0 ]; then status=PASS; else status="FAIL (exit $rc)"; fi
+  echo "$name $status, $files coverage files"
+' "$dir" < "$runs" > "$results"
+
+sort "$results"
+ran=$(grep -c . "$results")
+failed=$(grep -c FAIL "$results")
+empty=$(grep -c ' 0 coverage files' "$results")
+echo "coverage runs: $ran ran, $failed failed, $empty wrote no coverage"
+
+set -- $(find "$data" -name '*.dat')
+[ $# -gt 0 ] || { echo "coverage: no coverage data written"; exit 1; }
+verilator_coverage --write "$dir/merged.dat" "$@" > "$dir/merge.log" 2>&1 \
+  || { tail -n 20 "$dir/merge.log"; exit 1; }
+verilator_coverage --annotate "$dir/annotated" --annotate-min 1 "$dir/merged.dat" > /dev/null 2>&1
+
+# a run that failed or wrote nothing leaves its coverage unknown
+if [ "$failed" -ne 0 ] || [ "$empty" -ne 0 ]; then
+  echo "coverage: $failed runs failed and $empty wrote no coverage"
+  exit 1
+fi
