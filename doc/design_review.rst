@@ -4,8 +4,11 @@ Design review
 The architecture was reviewed against the requirements before design work
 began, and again after its first revision. Each finding below is a concrete
 case that broke the plan. The fix is now part of the architecture and of the
-interface specification. The test column names the top-level test, unit test
-or run that covers the case. A test marked open has not been written yet.
+interface specification. The test column names the test, assertion or run
+that covers the case. Test names without a unit are tests of the top-level
+testbench, run as ``cvt_tb NAME`` (``cvt_tb_noad NAME`` on the build without
+hardware A/D update). A test marked open has not been written yet. The
+results of the runs are kept in the README, not here.
 
 First review
 ------------
@@ -27,11 +30,10 @@ First review
        faults early and its later lanes are squashed, so the miss waits for
        the head forever, leaks a tracker entry and keeps its generation busy.
      - high
-     - A D-clear translation resolves load slots only. The entry keeps it for
-       later loads, waits for the head for its stores, and is freed without
-       a fill when no slot is pending on it.
-     - ``test_finding_1`` (open), both orders and the squashed-store variant.
-       Protocol models: messages and resolve pipeline, pass
+     - A D-clear translation that permits the store resolves load slots
+       only. The entry keeps it for later loads, waits for the head for its
+       stores, and is freed when no slot is pending on it.
+     - ``dgrant_load_store``
    * - 2
      - The D grant ignored lower-lane faults and permissions. (a) Lane 0
        page-faults while lane 1, a store to a D-clear page, waits for a grant
@@ -43,8 +45,7 @@ First review
        with every lower lane (and that lane's first part) resolved and
        passing the release check. The head is released once its lowest
        faulting lane and every lane below it are resolved.
-     - ``test_finding_2`` (open), cases (a) and (b), with PTE memory compared
-       after the run
+     - ``dgrant_lower_lanes``
    * - 3
      - A lookup saw its page tracked at E1 and took no credit. The entry
        resolved before M, the credit went to another group, and the lookup
@@ -52,23 +53,21 @@ First review
        lost or an entry overwritten.
      - high
      - Every lookup takes a credit at E2. A hit returns it at T2 and a merge
-       at M.
-     - ``test_finding_3`` (open), full tracker with a resolution in every
-       cycle from E2 to M; assertion that allocation never finds the tracker
-       full. Protocol model: resolve pipeline, pass
+       in the cycle after M.
+     - the miss tracker's own testbench (full tracker phase), the
+       assertion in ``cvt_miss_tracker`` that allocation never finds the
+       tracker full, and the formal proof of ``cvt_miss_tracker``
    * - 4
      - A fence is accepted in cycle A. In A+1 a covered walk resolves and
        fills the vector TLB, or writes the walk cache, or a walk starts from
        a walk cache entry before its removal. The removal works on the
        arrays as of the start of A+1, so the new entry survives the fence.
      - high
-     - In the cycle after acceptance (the mark cycle) nothing resolves,
-       fills or starts a walk. Results held over it meet the stale mark and
-       are discarded.
-     - ``test_finding_4`` (open), fence in each cycle around a walk's last
-       response, and an ASID fence while a walk is between levels on a
-       removed walk cache entry. Protocol models: messages and resolve
-       pipeline, pass
+     - In the cycle after acceptance (the mark cycle) nothing resolves or
+       starts a walk. A fill that lands in it is dropped, or met by the
+       shared TLB clear that follows. Results held over it meet the stale
+       mark and are discarded.
+     - ``fence_sweep``, ``fence_walk_cache``
    * - 5
      - Both generations use ASID 0 with different roots. A satp write and
        then a flush-all fence restart the older gather's walk. The walk
@@ -78,8 +77,7 @@ First review
      - When the generations share an ASID with a different root or mode,
        the non-current one matches no TLB or walk cache entry and fills
        nothing.
-     - ``test_finding_5`` (open), satp write while an older gather waits on a
-       walk, one ASID and two roots. Protocol model: messages, pass
+     - ``satp_same_asid``
    * - 6
      - A gather that faults early retires its tag, but its leftover misses
        keep its generation busy while memory withholds responses, so the
@@ -87,8 +85,7 @@ First review
      - medium
      - When a generation that is not current loses its last instruction,
        its misses are freed and their walks go stale.
-     - ``test_finding_6`` (open), satp write after an early-faulting gather
-       with responses withheld
+     - ``review_gen_reuse``
    * - 7
      - Two satp writes in a row while the older generation still has an
        instruction in flight stall the context port for as long as that
@@ -96,8 +93,7 @@ First review
      - medium
      - None. The requirements fix two generations. The stall is specified
        and the switch target is measured with the idle generation free.
-     - ``test_finding_7`` (open), switch target, and a second write that
-       waits and then lands
+     - ``address_switch``
    * - 8
      - A gather over one resident 2 MiB page, eight distinct 4 KiB frames per
        beat, takes two cycles a beat.
@@ -106,7 +102,7 @@ First review
        the requirements, so pages are told apart by 4 KiB number. The
        throughput target is measured with 4 KiB pages and this case is a
        listed limitation.
-     - ``test_finding_8`` (open), superpage figure reported beside the target
+     - ``throughput``, superpage figure printed beside the target
    * - 9
      - Single-beat instructions are capped at about four elements a cycle,
        because four tags each stay busy until their fault record.
@@ -115,15 +111,15 @@ First review
        retired only with its fault record. The target is measured with
        instructions of 64 or more elements and the cap is a listed
        limitation.
-     - ``test_finding_9`` (open), short-instruction figure reported beside
-       the target
+     - ``throughput``, short-instruction figure printed beside the target
    * - 10
      - E1 as first planned (second-part page, 120 pairwise compares, cut at
        four, slot numbers, credits, allocation) is about 4 ns against 3.0 ns.
      - medium
      - The front end is split into E1 (split and compares) and E2 (cut,
        slots, credits, allocation).
-     - synthesis and timing of the full-size design (open)
+     - synthesis and timing of the full-size design (``make synth``). Its
+       worst slack is reported in the README
    * - 11
      - An all-squashed or bare entry allocated into an empty ring is
        released in the next cycle, when the lane RAM is read in the cycle it
@@ -131,9 +127,8 @@ First review
      - medium
      - An entry is eligible for release no earlier than two cycles after
        allocation.
-     - ``test_finding_11`` (open), beats after a fault and bare beats into an
-       empty ring; assertion that no lane RAM word is read in the cycle it is
-       written
+     - ``noncanonical_bare``, ``reset_first_cycle``, and the assertion in
+       ``cvt_ram_1r1w`` that no word is read in the cycle it is written
    * - 12
      - After a D update the fill adds a second copy of the page beside the
        D-clear one, and the lowest way keeps returning the old copy, so every
@@ -141,8 +136,7 @@ First review
      - low
      - A shared TLB hit with D clear for a store returns its way, and the
        fill after the walk overwrites that way.
-     - shared TLB unit test and ``test_finding_12`` (open), walk count for
-       repeated stores to one page
+     - ``store_walk_count`` and the shared TLB's own testbench
 
 Second review
 -------------
@@ -168,17 +162,18 @@ Second review
        active instruction, its misses are freed, their walks and shared TLB
        lookups are killed, and its lookups reaching M are dropped. A
        generation is written only in that state.
-     - ``test_review2_case_1`` (open). Protocol model: messages, pass
+     - ``review_gen_reuse``
    * - 2
      - A load miss on a writable page with D clear walks without store
        intent. A store to the page reaches M in the cycle the load's miss
        resolves, takes the translation directly, and is performed while the
        PTE still has D clear.
      - high
-     - The resolution carries a store-OK flag (D set, or a fault). A store
-       joining in the resolve cycle without it stays pending, and a D-clear
-       translation always leaves its entry waiting for the head.
-     - ``test_review2_case_2`` (open). Protocol model: resolve pipeline, pass
+     - The resolution carries a store-OK flag (D set, a fault, or a
+       translation that denies the store). A store joining in the resolve
+       cycle without it stays pending, and a D-clear translation that
+       permits the store leaves its entry waiting for the head.
+     - ``review_store_resolving``
    * - 3
      - Generation 0 (ASID 5, root A) has a walk out. satp moves to ASID 7,
        and software fences ASID 5 to recycle it. The restarted walk from
@@ -187,7 +182,7 @@ Second review
      - high
      - Only the current generation fills the TLBs and the walk cache. A
        non-current generation still resolves its own slots.
-     - ``test_review2_case_3`` (open). Protocol model: messages, pass
+     - ``review_recycled_asid``
    * - 4
      - A scatter's store waits on a waiting entry. Another lane of the
        scatter faults, so the store is squashed and the entry is freed. In
@@ -196,7 +191,7 @@ Second review
      - high
      - A waiting entry is freed only in a cycle where no slot is pending on
        it and no lookup at M matches it.
-     - ``test_review2_case_4`` (open). Protocol model: resolve pipeline, pass
+     - ``review_merge_freed``
    * - 5
      - Without hardware A/D update, a load and a store to a clean page share
        a miss. The walker turns D clear for the store into a page fault and
@@ -206,20 +201,25 @@ Second review
      - In that build the walker returns a leaf with A or D clear as a
        translation, and the release check faults any access with A clear and
        any store with D clear.
-     - ``test_review2_case_5`` (open), build without hardware A/D update
+     - ``review_noad_merge``, also on the build without hardware A/D
+       update
    * - 6
      - An older gather traps. A younger scatter, already in the scoreboard,
        becomes the head, is granted, and sets D on a page that it never
        writes architecturally.
      - high
-     - From a trapping element's release until its fault record is
-       accepted, every younger instruction is flushed. It makes no more
-       lookups, gets no grant, returns its elements squashed and sends a
-       record with outcome Flush.
-     - ``test_review2_case_6`` (open). Protocol model: messages, pass
+     - From the cycle after a trapping element's release until its fault
+       record is accepted, every younger instruction is flushed, including
+       one whose first beat arrives in that window. It makes no lookups from
+       its later beats, gets no grant, returns its elements squashed and
+       sends a record with outcome Flush.
+     - ``review_store_after_trap``, ``trap_flush_window``
 
 Protocol models
 ---------------
+
+The Murphi models of the messages and of the resolve pipeline found one
+failure in the plan as revised. The models are run by ``make model``.
 
 .. list-table::
    :header-rows: 1
@@ -237,6 +237,33 @@ Protocol models
        walk, which again cannot set D, and the entry cycles between waiting
        and walking while the store never resolves.
      - high
-     - The result of a walk issued on a grant is store-OK and resolves every
-       slot. The store then fails its release check with cause 15.
-     - ``test_model_case_1`` (open). Protocol model: messages, liveness pass
+     - A translation that denies the store (W clear, or the U rule failing)
+       is store-OK and resolves every slot. The store then fails its release
+       check with cause 15.
+     - ``make model`` (messages model, liveness run), and ``perm_faults``
+       (cases with D clear on a read-only page and on a U page with SUM
+       clear)
+
+Each rule that the models depend on can be switched off in them, and the
+failure that it prevents then comes back as a counterexample.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - rule removed
+     - counterexample
+     - test or run
+   * - a result that cannot give the store D answers it (the model keys
+       this on the grant)
+     - a store to a page with W and D clear walks forever
+     - ``make model`` (messages model), ``perm_faults``
+   * - nothing resolves in the mark cycle
+     - a walk that a fence covers fills a TLB
+     - ``make model`` (resolve pipeline model), ``fence_sweep``
+   * - a miss in the resolve cycle takes the broadcast translation
+     - a slot stays pending on a freed entry
+     - ``make model`` (resolve pipeline model). Top-level test open
+   * - a waiting entry is kept while a miss at M matches it
+     - a slot stays pending on a freed entry
+     - ``make model`` (resolve pipeline model), ``review_merge_freed``

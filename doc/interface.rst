@@ -276,7 +276,9 @@ holds a run of the beat's lanes, in lane order). Groups are sent in the order
 their elements were accepted, across all instructions. Every active element
 is answered in exactly one lane of exactly one group. A group whose ``valid``
 bits are all clear may be sent (for example for an empty last beat), and
-carries no element.
+carries no element. Every field of a lane without ``valid`` is zero, and a
+squashed lane carries only ``valid``, ``idx`` and ``squash``, with ``pa``,
+``psize``, ``straddle``, ``pa2`` and ``psize2`` zero.
 
 .. list-table:: ``result_t``
    :header-rows: 1
@@ -307,7 +309,7 @@ carries no element.
      - element index, as received
    * - ``squash``
      - ``logic``
-     - the element must not be performed; the fields below are meaningless
+     - the element must not be performed, and the fields below are zero
    * - ``pa``
      - ``pa_t`` (56 bits)
      - physical address of the element's first byte
@@ -319,11 +321,11 @@ carries no element.
      - the element crosses a 4 KiB boundary
    * - ``pa2``
      - ``pa_t``
-     - with ``straddle``: physical address of the first byte in the second
-       page
+     - physical address of the first byte in the second page (zero without
+       ``straddle``)
    * - ``psize2``
      - ``pgsize_e``
-     - with ``straddle``: page size of the second part
+     - page size of the second part (zero without ``straddle``)
 
 ``pgsize_e`` encodes 4 KiB as 0, 64 KiB as 1, 2 MiB as 2, 1 GiB as 3 and
 512 GiB as 4. A bare translation reports 4 KiB. An element is squashed when
@@ -333,8 +335,10 @@ instruction is flushed.
 Fault port
 ~~~~~~~~~~
 
-Exactly one record is sent per instruction, after every result group of that
-instruction has been transferred. Records are sent in instruction order.
+Exactly one record is sent per instruction, and records are sent in
+instruction order. ``fault_valid_o`` is raised for a record only in a cycle
+after the one in which the last result group of its instruction was
+transferred, so a record never overtakes a result of its own instruction.
 
 .. list-table:: ``fault_t``
    :header-rows: 1
@@ -581,9 +585,9 @@ of the instruction's generation. The first part is checked before the second.
 
 A and D are tested in every build. With ``hw_ad`` built, a translation that
 reaches release with A clear has failed the load check at the walk, and a
-store only receives a translation with D clear from a walk that was granted
-and could not set D (see Accessed and dirty bits). Either way the release
-check reports the page fault.
+store only receives a translation with D clear when that translation denies
+it the store (W clear, or the U rule fails). Either way the release check
+reports the page fault.
 
 Faults
 ------
@@ -623,13 +627,13 @@ Faults
        ``(va | 12'hfff) + 1``
 
 The reported fault is that of the lowest-index faulting element of the
-instruction, whichever of its walks finished first. For that element the
-first part's fault is reported if both parts fault. Every lower active
-element is returned with its physical addresses exactly once. The faulting
-element and every later element of the instruction are squashed, including
-those in beats accepted after the fault was found, and the instruction makes
-no more lookups or walks. No fault of a higher element is ever reported, and
-no element above a fault is waited for.
+instruction, whichever of its walks finished first. For that element the first
+part's fault is reported if both parts fault. Every lower active element is
+returned with its physical addresses exactly once. The faulting element and
+every later element of the instruction are squashed, including those in beats
+accepted after the fault was found, and the later beats of the instruction
+make no lookups. No fault of a higher element is ever reported, and no element
+above a fault is waited for.
 
 A trap sets ``idx`` to the faulting element's index, which is the vstart that
 the trap reports.
@@ -644,15 +648,30 @@ never traps.
 Trap flush
 ~~~~~~~~~~
 
-From the release of a trapping element until the trapping instruction's fault
-record is transferred, every younger instruction is flushed, including one
-whose first beat arrives in that window. A flushed instruction makes no more
-lookups or walks and gets no D update, returns all of its elements squashed,
-and sends a record with outcome Flush (cause, tval and idx 0). Because
-instructions are released in age order, a flushed instruction has returned
-no physical address. Its beats must still be sent up to and including the
-last beat. An instruction whose first beat is accepted after the trap record
-has been transferred is not flushed.
+A trap opens a flush window. The window opens in the cycle after the
+trapping element is released, which is the first cycle in which the result
+group that carries the trapping element is offered at the result port. It
+closes after the cycle in which the trap's fault record is accepted. These
+instructions are flushed:
+
+#. an instruction whose first beat is accepted in a cycle in which the
+   window is open, the record's accept cycle included,
+#. an instruction whose first beat was accepted earlier but that had no
+   scoreboard entry yet when the window opened, because its first beat was
+   still in the front end,
+#. every other instruction that already holds a scoreboard entry when the
+   window opens and whose record has not been sent.
+
+Together these are every instruction younger than the trapping one whose
+first beat is accepted no later than the record's accept cycle. An
+instruction whose first beat is accepted in a later cycle is not flushed.
+
+A flushed instruction gets no D update, makes no lookups from its later
+beats, returns all of its elements squashed, and sends a record with outcome
+Flush (cause, tval and idx zero). A miss that it already has may still walk
+and set A. Because instructions are released in age order, a flushed
+instruction has returned no physical address. Its beats must still be sent
+up to and including the last beat.
 
 Accessed and dirty bits
 -----------------------
@@ -671,18 +690,21 @@ in a TLB.
 D is exact. D (with A) is set only when the leaf passes the store check (W
 and the U rule) and the store element needing it is at the head of the
 scoreboard with every lower element of its group resolved and passing its
-release check (the grant). A store element that has received its grant is
-released with a physical address, with two exceptions. A fence that
-follows a software change of the PTE can intervene (see Protocol model
-results). And the first part of a straddling store can be granted and have D
-set while its second part then faults, in which case the element is reported
-as faulting in its second part. The two parts are separate accesses, so this
-matches a misaligned store that is performed in two parts.
+release check (the grant). Unless software has changed the PTE in the
+meantime (see Protocol model results), a store element that has received its
+grant is released with a physical address, with one exception. The first
+part of a straddling store can be granted and have D set while its second
+part then faults, in which case the element is reported as faulting in its
+second part. The two parts are separate accesses, so this matches a
+misaligned store that is performed in two parts.
 
-A store that misses on a page whose translation has D clear waits for its
-grant while loads to the same page proceed with the D-clear translation.
-D-clear translations are placed in the TLBs. A store that finds such an entry
-treats it as a miss and walks again.
+A translation with D clear that permits the store (W set and the U rule
+passing for the instruction's generation) makes a store that misses on it
+wait for its grant, while loads to the same page proceed with the D-clear
+translation. A D-clear translation that denies the store answers the store at
+once, and the store fails its release check with cause 15. D-clear
+translations are placed in the TLBs. A store that finds such an entry treats
+it as a miss and walks again.
 
 When the compare-and-swap finds memory changed (a lost race), the walker
 checks the returned value as if it had just read it. It may then fault,
@@ -788,12 +810,13 @@ Concurrent requests
        page and generation is in flight, except for restarts
    * - a miss joining a miss that resolves in that cycle
      - the joining element takes the translation of that cycle. A store
-       joining a D-clear translation (``hw_ad``) waits for its grant instead
+       joining a D-clear translation that permits the store (``hw_ad``)
+       waits for its grant instead
    * - a fence against an in-flight walk, shared TLB lookup or fill
      - a covered walk or lookup is discarded and restarted after the fence.
-       A fill in the acceptance cycle is removed by the fence if covered. No
-       fill takes place in the cycle after acceptance, so a covered walk never
-       fills a TLB or the walk cache
+       A fill from a miss that resolved in the acceptance cycle is removed by
+       the fence if covered. Nothing resolves in the cycle after acceptance,
+       so a covered walk never fills a TLB or the walk cache
    * - a fence in the same cycle as an element beat
      - the beat is ordered before the fence
    * - a fence while a walk is between levels on a walk cache entry the
@@ -810,7 +833,8 @@ Concurrent requests
    * - a lost compare-and-swap race
      - the returned value is checked again as a fresh read (see Accessed and
        dirty bits)
-   * - a load and a store of different instructions on one D-clear page
+   * - a load and a store of different instructions on one writable
+       D-clear page
      - the load proceeds at once and the store waits for its grant, in
        either order of arrival
    * - element 5 faults before a slower miss of element 2 returns
@@ -823,7 +847,7 @@ Concurrent requests
      - the walk uses the values it read; the order is free
    * - a store waits on a D-clear page while its lower lane faults
      - the store is squashed, no D update is made, and the miss is freed
-       without a fill once no slot waits on it
+       once no slot waits on it
 
 Reset
 -----
@@ -896,27 +920,31 @@ Protocol model results
 The messages between scoreboard slots, miss tracker entries, the walker, the
 TLBs and the fence control, and the miss tracker's merge and resolve
 pipeline cycle by cycle, were model-checked at the smallest sizes at which
-requests collide. Both models pass with the rules of this specification. The
-checks are that no translation is filled from a walk or lookup that a fence
-covers, that no TLB or walk cache entry survives a fence that covers it, that
-each generation only sees translations from its own page tables, that every
-waiting element is answered exactly once and eventually, that fences are
-acknowledged, that credits are conserved, and that D is set only for a store
-that is then performed. These rules were settled by that work:
+requests collide. The checks are that no translation is filled from a walk
+or lookup that a fence covers, that no TLB or walk cache entry survives a
+fence that covers it, that each generation only sees translations from its
+own page tables, that every waiting element is answered exactly once and
+eventually, that fences are acknowledged, that credits are conserved, and
+that D is set only for a store that is then performed. These rules were
+settled by that work:
 
-#. The result of a walk issued on a grant resolves every slot pending on its
-   entry, even when it could not set D. The store then fails its release
-   check. Without this rule a store to a page with W clear and D clear walks
-   forever.
+#. A store to a page with W clear and D clear walked forever when only a
+   translation with D set, or a fault, answered stores. The walk issued on
+   the grant cannot set D, so the entry went back to waiting for the head. A
+   translation that denies the store (W clear, or the U rule failing for the
+   instruction's generation) is therefore store-OK, which means that it
+   answers the stores waiting on its miss as well as the loads. The store
+   then fails its release check with cause 15. Only a D-clear translation
+   that permits the store keeps its stores waiting for the grant.
 #. A waiting entry is freed only in a cycle where no slot is pending on it
    and no miss at M matches it. Without the second condition a store
    merging in that cycle is left pending on a free entry.
 #. A miss that matches an entry in its resolve cycle takes the broadcast
    translation. Without this bypass the slot is left pending on a free
    entry.
-#. In the cycle after fence acceptance nothing resolves or fills. Without
-   this stall a walk result held over acceptance fills a TLB after the fence
-   has covered its walk.
+#. In the cycle after fence acceptance nothing resolves and no walk result
+   is taken. Without this stall a walk result held over acceptance fills a
+   TLB after the fence has covered its walk.
 #. Only the current generation fills, and a generation is released in the
    same cycle as the context write that rewrites it. Without either rule an
    old root's translation is filled under a recycled ASID or reaches a new
