@@ -58,6 +58,14 @@ module cvt_elem_frontend
     elem_lane_t [Lanes-1:0] lane;
   } beat_t;
 
+  // the page after each lane's first page, and its canonical checks
+  typedef struct packed {
+    pgnum_t page;
+    logic   above_pa;
+    logic   sv39_ok;
+    logic   sv48_ok;
+  } next_page_t;
+
   typedef struct packed {
     logic      active;
     va_t       va;
@@ -95,6 +103,9 @@ module cvt_elem_frontend
   beat_t                                   skid_q;
   logic                                    e0_valid_q;
   beat_t                                   e0_q;
+  beat_t                                   e0_load;
+  next_page_t  [     Lanes-1:0]            e0_next;
+  next_page_t  [     Lanes-1:0]            e0_next_q;
   logic                                    e0_free;
   logic                                    e0_move;
 
@@ -237,11 +248,25 @@ module cvt_elem_frontend
     end
   end
 
+  // The second page is incremented ahead of the E0 register to keep the carry
+  // chain off the E1 compares.
+  assign e0_load = skid_valid_q ? skid_q : in_beat;
+
+  always_comb begin
+    logic [VaW-1:PgOffW] next;
+    for (int l = 0; l < Lanes; l++) begin
+      next = e0_load.lane[l].va[VaW-1:PgOffW] + 1'b1;
+      e0_next[l].page = next[PaW-1:PgOffW];
+      e0_next[l].above_pa = |next[VaW-1:PaW];
+      e0_next[l].sv39_ok = &next[VaW-1:Sv39SignBit] || !(|next[VaW-1:Sv39SignBit]);
+      e0_next[l].sv48_ok = &next[VaW-1:Sv48SignBit] || !(|next[VaW-1:Sv48SignBit]);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    if (e0_free && skid_valid_q) begin
-      e0_q <= skid_q;
-    end else if (e0_free && in_fire) begin
-      e0_q <= in_beat;
+    if (e0_free && (skid_valid_q || in_fire)) begin
+      e0_q      <= e0_load;
+      e0_next_q <= e0_next;
     end
     if (in_fire && !e0_free) begin
       skid_q <= in_beat;
@@ -250,14 +275,13 @@ module cvt_elem_frontend
 
   // E1 checks, split and compares
   always_comb begin
-    satp_mode_e                mode;
-    priv_e                     priv;
-    logic                      sv48;
-    va_t                       va;
-    logic       [VaW-1:PgOffW] next_page;
-    logic                      canonical;
-    logic                      next_canonical;
-    pgnum_t                    page           [Parts];
+    satp_mode_e mode;
+    priv_e      priv;
+    logic       sv48;
+    va_t        va;
+    logic       canonical;
+    logic       next_canonical;
+    pgnum_t     page           [Parts];
 
     mode = gen_ctx_i[e0_q.gen].mode;
     priv = gen_ctx_i[e0_q.gen].priv;
@@ -275,14 +299,13 @@ module cvt_elem_frontend
 
     for (int l = 0; l < Lanes; l++) begin
       va = e0_q.lane[l].va;
-      next_page = va[VaW-1:PgOffW] + 1'b1;
 
       if (sv48) begin
         canonical = &va[VaW-1:Sv48SignBit] || !(|va[VaW-1:Sv48SignBit]);
-        next_canonical = &next_page[VaW-1:Sv48SignBit] || !(|next_page[VaW-1:Sv48SignBit]);
+        next_canonical = e0_next_q[l].sv48_ok;
       end else begin
         canonical = &va[VaW-1:Sv39SignBit] || !(|va[VaW-1:Sv39SignBit]);
-        next_canonical = &next_page[VaW-1:Sv39SignBit] || !(|next_page[VaW-1:Sv39SignBit]);
+        next_canonical = e0_next_q[l].sv39_ok;
       end
 
       split.lane[l].active = e0_q.lane[l].active;
@@ -304,8 +327,8 @@ module cvt_elem_frontend
         default:    split.lane[l].straddle = 1'b0;
       endcase
 
-      split.lane[l].page2 = next_page[PaW-1:PgOffW];
-      split.lane[l].fault2 = split.bare ? |next_page[VaW-1:PaW] : !next_canonical;
+      split.lane[l].page2 = e0_next_q[l].page;
+      split.lane[l].fault2 = split.bare ? e0_next_q[l].above_pa : !next_canonical;
 
       split_part_valid[2*l] = e0_q.lane[l].active && split.lane[l].early == ResOk;
       split_part_valid[2*l+1] = split_part_valid[2*l] && split.lane[l].straddle;

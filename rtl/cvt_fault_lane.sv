@@ -2,6 +2,7 @@ module cvt_fault_lane
   import cvt_pkg::*;
 (
   input  sb_lane_t                 lane_i,
+  input  logic      [VaW-1:PgOffW] next_page_i,
   input  logic      [NumSlots-1:0] slot_pending_i,
   input  logic      [NumSlots-1:0] slot_resolved_i,
   input  trk_t                     slot_trk_i     [NumSlots],
@@ -48,7 +49,7 @@ module cvt_fault_lane
   assign fault_o = first_fault || second_fault;
   assign fault_kind_o = !first_fault ? second_check : early ? lane_i.early : first_check;
 
-  assign second_va = {lane_i.va[VaW-1:PgOffW] + 1'b1, {PgOffW{1'b0}}};
+  assign second_va = {next_page_i, {PgOffW{1'b0}}};
   assign tval_o = first_fault ? lane_i.va : second_va;
 
   // lowest part still waiting on a tracker entry

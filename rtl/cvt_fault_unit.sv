@@ -35,10 +35,24 @@ module cvt_fault_unit
   localparam int unsigned Entries = Cfg.sb_entries;
   localparam int unsigned Lanes = Cfg.lanes;
   localparam int unsigned IdxW = $clog2(Entries);
-  localparam int unsigned LaneW = $bits(sb_lane_t);
+
+  localparam int unsigned PageW = VaW - PgOffW;
+  localparam int unsigned NextLowW = 46;
 
   typedef logic [IdxW-1:0] ring_idx_t;
   typedef logic [IdxW:0] ring_cnt_t;
+  typedef logic [PageW-1:0] page_t;
+
+  // The low bits of the following page are stored beside the lane, where they fill the
+  // two RAM columns that the lane takes anyway, so only a short carry is left to do
+  // after the read.
+  typedef struct packed {
+    logic [NextLowW-1:0] next_low;
+    logic                low_ones;
+    sb_lane_t            lane;
+  } lane_word_t;
+
+  localparam int unsigned WordW = $bits(lane_word_t);
 
   // ring pointers
   ring_idx_t head_q;
@@ -108,17 +122,39 @@ module cvt_fault_unit
   end
 
   // lane rams, read one cycle ahead of release
-  sb_lane_t  [NumLanes-1:0] ram_rdata;
-  sb_lane_t  [NumLanes-1:0] lanes_q;
-  sb_lane_t  [NumLanes-1:0] head_lane;
-  logic                     lanes_held_q;
-  logic                     ram_fresh_q;
-  logic                     head_lanes_ok;
-  logic                     read_en;
-  ring_idx_t                read_idx;
+  lane_word_t [NumLanes-1:0] ram_wdata;
+  lane_word_t [NumLanes-1:0] ram_rdata;
+  lane_word_t [NumLanes-1:0] words_q;
+  lane_word_t [NumLanes-1:0] head_word;
+  sb_lane_t   [NumLanes-1:0] head_lane;
+  page_t      [NumLanes-1:0] head_next;
+  logic                      lanes_held_q;
+  logic                      ram_fresh_q;
+  logic                      head_lanes_ok;
+  logic                      read_en;
+  ring_idx_t                 read_idx;
 
   assign head_lanes_ok = ram_fresh_q || lanes_held_q;
-  assign head_lane = ram_fresh_q ? ram_rdata : lanes_q;
+  assign head_word = ram_fresh_q ? ram_rdata : words_q;
+
+  always_comb begin
+    for (int i = 0; i < NumLanes; i++) begin
+      head_lane[i] = head_word[i].lane;
+      head_next[i] = {
+        head_word[i].lane.va[VaW-1:PgOffW+NextLowW] + head_word[i].low_ones,
+        head_word[i].next_low
+      };
+    end
+  end
+
+  // following page, low part
+  always_comb begin
+    for (int i = 0; i < NumLanes; i++) begin
+      ram_wdata[i].lane = alloc_i.lane[i];
+      ram_wdata[i].next_low = alloc_i.lane[i].va[PgOffW+:NextLowW] + 1'b1;
+      ram_wdata[i].low_ones = &alloc_i.lane[i].va[PgOffW+:NextLowW];
+    end
+  end
 
   // Read the entry after the head while the head's lanes are known, and the
   // head itself otherwise. Only entries allocated before this cycle are read,
@@ -130,7 +166,7 @@ module cvt_fault_unit
     if (i < Lanes) begin : gen_ram
       cvt_ram_1r1w #(
           .Words(Entries),
-          .Width(LaneW)
+          .Width(WordW)
       ) u_lane_ram (
           .clk_i  (clk_i),
           .re_i   (read_en),
@@ -138,7 +174,7 @@ module cvt_fault_unit
           .rdata_o(ram_rdata[i]),
           .we_i   (alloc_fire),
           .waddr_i(tail_q),
-          .wdata_i(alloc_i.lane[i])
+          .wdata_i(ram_wdata[i])
       );
     end else begin : gen_none
       assign ram_rdata[i] = '0;
@@ -156,7 +192,7 @@ module cvt_fault_unit
   end
 
   always_ff @(posedge clk_i) begin
-    lanes_q <= head_lane;
+    words_q <= head_word;
   end
 
   // page slots
@@ -216,6 +252,7 @@ module cvt_fault_unit
     if (i < Lanes) begin : gen_check
       cvt_fault_lane u_lane (
           .lane_i         (head_lane[i]),
+          .next_page_i    (head_next[i]),
           .slot_pending_i (slot_pending),
           .slot_resolved_i(slot_resolved),
           .slot_trk_i     (slot_trk),

@@ -404,11 +404,7 @@ module cvt_miss_tracker
     state_d     = state_q;
     key_d       = key_q;
     store_d     = store_q | merge_store;
-    res_d       = res_q;
-    store_ok_d  = store_ok_q;
-    from_walk_d = from_walk_q;
     way_valid_d = way_valid_q;
-    way_d       = way_q;
 
     for (int unsigned e = 0; e < NumEntries; e++) begin
       if (alloc_hit[e]) begin
@@ -432,22 +428,7 @@ module cvt_miss_tracker
           StLookupFlight: begin
             if (stlb_arrive[e]) begin
               way_valid_d[e] = stlb_rsp_i.way_valid;
-              way_d[e]       = stlb_rsp_i.way;
-              if (stlb_rsp_i.hit) begin
-                state_d[e] = StResolving;
-                res_d[e] = '{kind: ResOk, bare: 1'b0, x: stlb_rsp_i.x};
-                store_ok_d[e] = resolves_stores(
-                  ResOk,
-                  stlb_rsp_i.x.w,
-                  stlb_rsp_i.x.u,
-                  stlb_rsp_i.x.d,
-                  gen_ctx_i[key_q[e].gen].priv,
-                  gen_ctx_i[key_q[e].gen].sum
-                );
-                from_walk_d[e] = 1'b0;
-              end else begin
-                state_d[e] = StWalkPend;
-              end
+              state_d[e] = stlb_rsp_i.hit ? StResolving : StWalkPend;
             end
           end
           StWalkPend: begin
@@ -458,16 +439,6 @@ module cvt_miss_tracker
           StWalking: begin
             if (walk_arrive[e]) begin
               state_d[e] = StResolving;
-              res_d[e] = walk_rsp_i.res;
-              store_ok_d[e] = resolves_stores(
-                walk_rsp_i.res.kind,
-                walk_rsp_i.res.x.w,
-                walk_rsp_i.res.x.u,
-                walk_rsp_i.res.x.d,
-                gen_ctx_i[key_q[e].gen].priv,
-                gen_ctx_i[key_q[e].gen].sum
-              );
-              from_walk_d[e] = 1'b1;
             end
           end
           StResolving: begin
@@ -486,6 +457,46 @@ module cvt_miss_tracker
           end
           default: ;
         endcase
+      end
+    end
+  end
+
+  // result capture
+  // An arriving entry is valid and not killed, so it can be neither allocated, freed nor
+  // covered in the same cycle. The capture therefore skips the priority chain above, which
+  // keeps the allocation logic off the enables of the wide result registers.
+  always_comb begin
+    res_d       = res_q;
+    store_ok_d  = store_ok_q;
+    from_walk_d = from_walk_q;
+    way_d       = way_q;
+
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (stlb_arrive[e]) begin
+        way_d[e] = stlb_rsp_i.way;
+      end
+      if (stlb_arrive[e] && stlb_rsp_i.hit) begin
+        res_d[e] = '{kind: ResOk, bare: 1'b0, x: stlb_rsp_i.x};
+        store_ok_d[e] = resolves_stores(
+          ResOk,
+          stlb_rsp_i.x.w,
+          stlb_rsp_i.x.u,
+          stlb_rsp_i.x.d,
+          gen_ctx_i[key_q[e].gen].priv,
+          gen_ctx_i[key_q[e].gen].sum
+        );
+        from_walk_d[e] = 1'b0;
+      end else if (walk_arrive[e]) begin
+        res_d[e] = walk_rsp_i.res;
+        store_ok_d[e] = resolves_stores(
+          walk_rsp_i.res.kind,
+          walk_rsp_i.res.x.w,
+          walk_rsp_i.res.x.u,
+          walk_rsp_i.res.x.d,
+          gen_ctx_i[key_q[e].gen].priv,
+          gen_ctx_i[key_q[e].gen].sum
+        );
+        from_walk_d[e] = 1'b1;
       end
     end
   end
