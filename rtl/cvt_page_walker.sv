@@ -110,6 +110,9 @@ module cvt_page_walker
   vpn_t      start_vpn_q;
   logic      start_gen_q;
   walk_tag_t start_slot_q;
+  asid_t     start_asid_q;
+  ppn_t      start_root_q;
+  logic      start_sv48_q;
 
   walk_tag_t free_slot;
   logic      accept;
@@ -148,11 +151,15 @@ module cvt_page_walker
       start_vpn_q  <= req_i.vpn;
       start_gen_q  <= req_i.gen;
       start_slot_q <= free_slot;
+      start_asid_q <= gen_ctx_i[req_i.gen].asid;
+      start_root_q <= gen_ctx_i[req_i.gen].root_ppn;
+      start_sv48_q <= Cfg.sv48 && gen_ctx_i[req_i.gen].mode == SatpSv48;
     end
   end
 
   // walk cache lookup and first address
-  satp_mode_e start_mode;
+  // the context is taken at accept to keep the generation mux off the cache compare, which
+  // is safe because a generation is rewritten only while released, and that kills the walk
   asid_t      start_asid;
   ppn_t       start_root;
   logic       start_sv48;
@@ -164,10 +171,9 @@ module cvt_page_walker
   pa_t        start_addr;
   logic       start_global;
 
-  assign start_mode = gen_ctx_i[start_gen_q].mode;
-  assign start_asid = gen_ctx_i[start_gen_q].asid;
-  assign start_root = gen_ctx_i[start_gen_q].root_ppn;
-  assign start_sv48 = Cfg.sv48 && start_mode == SatpSv48;
+  assign start_asid = start_asid_q;
+  assign start_root = start_root_q;
+  assign start_sv48 = start_sv48_q;
 
   always_comb begin
     if (cache_hit) begin
