@@ -254,10 +254,10 @@ failure that it prevents then comes back as a counterexample.
    * - rule removed
      - counterexample
      - test or run
-   * - a result that cannot give the store D answers it (the model keys
-       this on the grant)
+   * - a translation that denies the store answers it
      - a store to a page with W and D clear walks forever
-     - ``make model`` (messages model), ``perm_faults``
+     - ``make model`` (messages model, liveness run, and resolve pipeline
+       model), ``perm_faults``
    * - nothing resolves in the mark cycle
      - a walk that a fence covers fills a TLB
      - ``make model`` (resolve pipeline model), ``fence_sweep``

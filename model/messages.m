@@ -11,7 +11,7 @@ const
   MaxSwitch: 2;
   MaxRebind: 1;
   HwAd: true;
-  GrantedStoreOk: true;
+  DeniedStoreOk: true;
   CheckLiveness: false;
 
 type
@@ -25,10 +25,11 @@ type
   Root: 0..NumRoot-1;
   Credit: 0..NumTrk;
 
+  -- can_store is W with the U rule of the generation folded in
   Xlate: record
     ok: boolean;
     root: Root;
-    w: boolean;
+    can_store: boolean;
     d: boolean;
   end;
 
@@ -52,7 +53,6 @@ type
     state: TrkState;
     gen: Gen;
     store: boolean;
-    granted: boolean;
     walk: WalkId;
     kept: Xlate;
   end;
@@ -67,7 +67,6 @@ type
     root: Root;
     stale: boolean;
     covered: boolean;
-    granted: boolean;
     res: Xlate;
   end;
 
@@ -75,7 +74,7 @@ type
     valid: boolean;
     asid: Asid;
     root: Root;
-    w: boolean;
+    can_store: boolean;
     d: boolean;
     old: boolean;
   end;
@@ -89,7 +88,7 @@ type
 
   Pte: record
     valid: boolean;
-    w: boolean;
+    can_store: boolean;
     d: boolean;
   end;
 
@@ -243,7 +242,7 @@ begin
     vtlb[victim].valid := true;
     vtlb[victim].asid := ctx[g].asid;
     vtlb[victim].root := x.root;
-    vtlb[victim].w := x.w;
+    vtlb[victim].can_store := x.can_store;
     vtlb[victim].d := x.d;
     vtlb[victim].old := false;
     if from_walk & fence_phase != FenceSweep then
@@ -253,11 +252,10 @@ begin
 end;
 
 -- broadcast to every slot pending on an entry
-procedure resolve(e: TrkId; x: Xlate; from_walk: boolean; covered: boolean;
-                  granted: boolean);
+procedure resolve(e: TrkId; x: Xlate; from_walk: boolean; covered: boolean);
 var store_ok: boolean;
 begin
-  store_ok := !x.ok | x.d | !HwAd | (granted & GrantedStoreOk);
+  store_ok := !x.ok | x.d | !HwAd | (!x.can_store & DeniedStoreOk);
   for i: ElemId do
     if elem[i].state = ElemPending & elem[i].trk = e &
        (!elem[i].store | store_ok) then
@@ -268,7 +266,6 @@ begin
   if x.ok & !store_ok then
     trk[e].state := TrkWaiting;
     trk[e].kept := x;
-    trk[e].granted := false;
     undefine trk[e].walk;
   else
     free_trk(e);
@@ -285,7 +282,6 @@ begin
   stlb_covered[e] := false;
   if restart then
     trk[e].state := TrkLookupPending;
-    trk[e].granted := false;
     undefine trk[e].walk;
     undefine trk[e].kept;
   else
@@ -363,10 +359,10 @@ begin
   undefine fence_asid;
   fences := 0;
   pte[0].valid := true;
-  pte[0].w := w0;
+  pte[0].can_store := w0;
   pte[0].d := false;
   pte[1].valid := true;
-  pte[1].w := w1;
+  pte[1].can_store := w1;
   pte[1].d := false;
   other_hart := false;
   next_elem := 0;
@@ -403,7 +399,7 @@ begin
     release(h, true);
   else
     pass := elem[h].res.ok &
-            (!elem[h].store | (elem[h].res.w & elem[h].res.d) | !HwAd);
+            (!elem[h].store | (elem[h].res.can_store & elem[h].res.d));
     release(h, !pass);
     if !pass then
       trap_window := true;
@@ -446,7 +442,7 @@ ruleset i: ElemId do
         hit := true;
         x.ok := true;
         x.root := vtlb[v].root;
-        x.w := vtlb[v].w;
+        x.can_store := vtlb[v].can_store;
         x.d := vtlb[v].d;
       end;
     end;
@@ -494,7 +490,6 @@ ruleset i: ElemId do
       trk[e].state := TrkLookupPending;
       trk[e].gen := elem[i].gen;
       trk[e].store := elem[i].store;
-      trk[e].granted := false;
       elem[i].state := ElemPending;
       elem[i].trk := e;
     end;
@@ -523,9 +518,9 @@ ruleset e: TrkId do
     if entry_hit(stlb, trk[e].gen, trk[e].store) then
       x.ok := true;
       x.root := stlb.root;
-      x.w := stlb.w;
+      x.can_store := stlb.can_store;
       x.d := stlb.d;
-      resolve(e, x, false, false, false);
+      resolve(e, x, false, false);
     else
       trk[e].state := TrkWalkPending;
     end;
@@ -541,7 +536,6 @@ ruleset e: TrkId do
       walk[w].gen := trk[e].gen;
       walk[w].stale := false;
       walk[w].covered := false;
-      walk[w].granted := trk[e].granted;
       trk[e].state := TrkWalking;
       trk[e].walk := w;
     end;
@@ -559,7 +553,6 @@ ruleset e: TrkId do
   ==>
   begin
     trk[e].state := TrkWalkPending;
-    trk[e].granted := true;
     undefine trk[e].kept;
   end;
 end;
@@ -613,14 +606,15 @@ ruleset w: WalkId do
     if walk[w].stale then
       undefine walk[w];
       walk[w].state := WalkFree;
-    elsif pte[r].valid & pte[r].w & !pte[r].d & HwAd & grant_for(walk[w].trk)
+    elsif pte[r].valid & pte[r].can_store & !pte[r].d & HwAd &
+          grant_for(walk[w].trk)
     then
       dirty_for := head();
       walk[w].state := WalkCas;
     else
       walk[w].res.ok := pte[r].valid;
       walk[w].res.root := r;
-      walk[w].res.w := pte[r].w;
+      walk[w].res.can_store := pte[r].can_store;
       walk[w].res.d := pte[r].d;
       walk[w].state := WalkResult;
     end;
@@ -640,7 +634,7 @@ ruleset w: WalkId do
     else
       walk[w].res.ok := true;
       walk[w].res.root := r;
-      walk[w].res.w := pte[r].w;
+      walk[w].res.can_store := pte[r].can_store;
       walk[w].res.d := true;
       walk[w].state := WalkResult;
     end;
@@ -655,7 +649,7 @@ ruleset w: WalkId do
     if !walk[w].stale then
       assert trk[e].state = TrkWalking & trk[e].walk = w
              "walk result for an entry that expects none";
-      resolve(e, walk[w].res, true, walk[w].covered, walk[w].granted);
+      resolve(e, walk[w].res, true, walk[w].covered);
     end;
     undefine walk[w];
     walk[w].state := WalkFree;
@@ -664,7 +658,7 @@ end;
 
 -- another hart sets D between our read and our swap
 rule "other hart sets D"
-  !other_hart & pte[0].w
+  !other_hart & pte[0].can_store
 ==>
 begin
   other_hart := true;

@@ -12,7 +12,7 @@ const
   MarkStall: true;
   SameCycleBypass: true;
   HoldFreeOnMatch: true;
-  GrantedStoreOk: true;
+  DeniedStoreOk: true;
   FenceCovers: true;
 
 type
@@ -26,11 +26,11 @@ type
   WalkOpt: 0..NumWalk;
   Credit: 0..NumTrk;
 
+  -- can_store is W with the U rule folded in
   Xlate: record
     ok: boolean;
-    w: boolean;
+    can_store: boolean;
     d: boolean;
-    granted: boolean;
   end;
 
   Lookup: record
@@ -58,7 +58,6 @@ type
     state: TrkState;
     page: Page;
     store: boolean;
-    granted: boolean;
     kept: Xlate;
   end;
 
@@ -69,7 +68,6 @@ type
     trk: TrkId;
     stale: boolean;
     covered: boolean;
-    granted: boolean;
     x: Xlate;
   end;
 
@@ -81,7 +79,7 @@ type
 
   Entry: record
     valid: boolean;
-    w: boolean;
+    can_store: boolean;
     d: boolean;
     old: boolean;
   end;
@@ -99,7 +97,7 @@ var
   sq2: StlbReq;
   vtlb: array[Page] of Entry;
   stlb: array[Page] of Entry;
-  pte_w: array[Page] of boolean;
+  pte_can_store: array[Page] of boolean;
   pte_d: array[Page] of boolean;
   credits: Credit;
   fence_phase: FencePhase;
@@ -167,8 +165,8 @@ begin
   else
     assert slot[s].state = SlotLookup | slot[s].state = SlotPending
            "answer to a slot that expects none";
-    assert !slot[s].store | !x.ok | x.d | x.granted
-           "store given a translation with D clear";
+    assert !slot[s].store | !x.ok | x.d | !x.can_store
+           "store given a D-clear translation that permits it";
     slot[s].state := SlotResolved;
     undefine slot[s].trk;
   end;
@@ -272,9 +270,8 @@ begin
       res_valid := true;
       res_trk := e;
       res_x.ok := true;
-      res_x.w := stlb[trk[e].page].w;
+      res_x.can_store := stlb[trk[e].page].can_store;
       res_x.d := stlb[trk[e].page].d;
-      res_x.granted := false;
     else
       trk[e].state := TrkWalkPending;
     end;
@@ -299,7 +296,7 @@ begin
   -- resolve broadcast
   store_ok := false;
   if res_valid then
-    store_ok := !res_x.ok | res_x.d | (res_x.granted & GrantedStoreOk);
+    store_ok := !res_x.ok | res_x.d | (!res_x.can_store & DeniedStoreOk);
     for s: SlotId do
       if slot[s].state = SlotPending & slot[s].trk = res_trk &
          (!slot[s].store | store_ok) then
@@ -309,7 +306,7 @@ begin
     if res_x.ok then
       assert !res_covered "fill from a walk that a fence covers";
       vtlb[trk[res_trk].page].valid := true;
-      vtlb[trk[res_trk].page].w := res_x.w;
+      vtlb[trk[res_trk].page].can_store := res_x.can_store;
       vtlb[trk[res_trk].page].d := res_x.d;
       vtlb[trk[res_trk].page].old := false;
       if res_walk & fence_phase != FenceSweep then
@@ -363,7 +360,6 @@ begin
         trk[e].state := TrkLookupPending;
         trk[e].page := m[p].page;
         trk[e].store := m[p].store;
-        trk[e].granted := false;
         matched[e] := true;
         wait_on(m[p].slot, e);
       end;
@@ -375,7 +371,6 @@ begin
     if res_x.ok & !store_ok then
       trk[res_trk].state := TrkWaiting;
       trk[res_trk].kept := res_x;
-      trk[res_trk].granted := false;
     else
       free_trk(res_trk);
       returned := returned + 1;
@@ -403,7 +398,6 @@ begin
         if sq1.valid & sq1.trk = t then sq1.valid := false; end;
         if sq2.valid & sq2.trk = t then sq2.valid := false; end;
         trk[t].state := TrkLookupPending;
-        trk[t].granted := false;
         undefine trk[t].kept;
       end;
     end;
@@ -417,7 +411,6 @@ begin
   if g < NumTrk & !mark then
     if trk[g].state = TrkWaiting & !was_free[g] then
       trk[g].state := TrkWalkPending;
-      trk[g].granted := true;
       undefine trk[g].kept;
     end;
   end;
@@ -429,13 +422,12 @@ begin
       walk[wd].state := WalkFree;
     else
       e := walk[wd].trk;
-      if g = e & pte_w[trk[e].page] then
+      if g = e & pte_can_store[trk[e].page] then
         pte_d[trk[e].page] := true;
       end;
       walk[wd].x.ok := true;
-      walk[wd].x.w := pte_w[trk[e].page];
+      walk[wd].x.can_store := pte_can_store[trk[e].page];
       walk[wd].x.d := pte_d[trk[e].page];
-      walk[wd].x.granted := walk[wd].granted;
       walk[wd].state := WalkHeld;
     end;
   end;
@@ -458,7 +450,6 @@ begin
             walk[w].trk := t;
             walk[w].stale := false;
             walk[w].covered := false;
-            walk[w].granted := trk[t].granted;
             trk[t].state := TrkWalking;
           end;
         end;
@@ -506,9 +497,8 @@ begin
          (vtlb[t1[p].page].d | !t1[p].store) then
         nt2[p].hit := true;
         nt2[p].x.ok := true;
-        nt2[p].x.w := vtlb[t1[p].page].w;
+        nt2[p].x.can_store := vtlb[t1[p].page].can_store;
         nt2[p].x.d := vtlb[t1[p].page].d;
-        nt2[p].x.granted := false;
       else
         nt2[p].hit := false;
         undefine nt2[p].x;
@@ -613,8 +603,8 @@ begin
     stlb[pg].valid := false;
     pte_d[pg] := false;
   end;
-  pte_w[0] := w0;
-  pte_w[1] := w1;
+  pte_can_store[0] := w0;
+  pte_can_store[1] := w1;
   credits := NumTrk;
   fence_phase := FenceIdle;
   undefine fence_covers;
