@@ -1,0 +1,99 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+table=dv/mutants/mutants.tsv
+out=build/mutants
+timeout_s=300
+tests=""
+make_cmd=${MAKE:-make}
+
+while [ $# -gt 0 ]; do
+  case "$1" in
+    --table) table=$2; shift 2 ;;
+    --out) out=$2; shift 2 ;;
+    --timeout) timeout_s=$2; shift 2 ;;
+    --tests) tests=$2; shift 2 ;;
+    *) break ;;
+  esac
+done
+ids=" $* "
+
+mkdir -p "$out"
+results="$out/results.tsv"
+printf 'id\ttest\tresult\n' > "$results"
+
+# plant one mutant in a fresh copy of the sources, so tests with fixed rtl/ paths see it
+plant() {
+  local dir=$1 file=$2 line=$3 old=$4 new=$5
+  rm -rf "$dir"
+  mkdir -p "$dir/tree"
+  tar --exclude=./build --exclude=./.git -cf - . | tar -xf - -C "$dir/tree"
+  OLD="$old" NEW="$new" LINE="$line" python3 - "$dir/tree/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+old, new, line = os.environ["OLD"], os.environ["NEW"], int(os.environ["LINE"])
+lines = open(path).read().split("\n")
+code = [text.split("//", 1)[0].strip() for text in lines]
+hits = [n for n, text in enumerate(code) if text == old]
+if not hits:
+    sys.exit(3)
+# the recorded line, or the nearest copy of its text once the file has moved on
+index = min(hits, key=lambda n: abs(n - (line - 1)))
+indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+lines[index] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+}
+
+killed=0; survived=0; waived=0; timed_out=0; no_build=0; gone=0; no_test=0
+
+while IFS=$'\t' read -r -u 3 id file line kind operator old new test waiver; do
+  case "$id" in ''|'#'*|id) continue ;; esac
+  if [ "$ids" != "  " ] && [[ "$ids" != *" $id "* ]]; then continue; fi
+  if [ -n "$tests" ] && [[ " $tests " != *" $test "* ]]; then continue; fi
+
+  dir="$out/$id"
+  status=0
+  plant "$dir" "$file" "$line" "$old" "$new" || status=$?
+  if [ $status -eq 3 ]; then
+    result=gone
+  elif ! "$make_cmd" --no-print-directory -s "test-check-$test" > /dev/null 2>&1; then
+    result=no-test
+  elif [ $status -ne 0 ]; then
+    echo "mutants: could not plant $id"; exit 1
+  elif ! (cd "$dir/tree" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
+         --top-module cvt_top -f rtl/cvt.f) > "$dir/build.log" 2>&1 \
+       || ! "$make_cmd" -C "$dir/tree" --no-print-directory -s "test-build-$test" >> "$dir/build.log" 2>&1; then
+    result=no-build
+  else
+    # a wall-clock time-out is no kill, a failing test or its cycle watchdog is
+    status=0
+    timeout -k 10 "$timeout_s" "$make_cmd" -C "$dir/tree" --no-print-directory -s "test-$test" \
+      > "$dir/run.log" 2>&1 || status=$?
+    if [ $status -eq 0 ]; then
+      if [ -n "$waiver" ]; then result=waived; else result=survived; fi
+    elif [ $status -eq 124 ]; then
+      result=timeout
+    else
+      result=killed
+    fi
+  fi
+
+  case "$result" in
+    killed) killed=$((killed + 1)) ;;
+    survived) survived=$((survived + 1)) ;;
+    waived) waived=$((waived + 1)) ;;
+    timeout) timed_out=$((timed_out + 1)) ;;
+    no-build) no_build=$((no_build + 1)) ;;
+    gone) gone=$((gone + 1)) ;;
+    no-test) no_test=$((no_test + 1)) ;;
+  esac
+  printf '%s\t%s\t%s\n' "$id" "$test" "$result" >> "$results"
+  printf '%-4s %-14s %-9s %s:%s %s\n' "$id" "$test" "$result" "$file" "$line" "$operator"
+done 3< "$table"
+
+echo "mutants: $killed killed, $survived survived, $waived waived, $timed_out timed out," \
+  "$no_build did not build, $gone lines gone, $no_test without a test command"
+failed=$((survived + timed_out + no_build + gone + no_test))
+echo "mutants: $((killed + waived)) passed, $failed failed"
+[ $failed -eq 0 ]
