@@ -37,7 +37,7 @@ vec_setup:
   vmv.v.i v8, 0
   ret
 
-# enter_case(base, pc, mpp): run the probe at pc, come back here on its trap
+# enter_case(base, pc, mpp, count): run the probe at pc, come back here on its trap
   .globl enter_case
 enter_case:
   la t0, m_context
@@ -109,21 +109,42 @@ vtest_suxei:
 vtest_soxei:
   vsoxei64.v v8, (a0), v16
   ecall
+# After a trim, a scalar load of the first element left out shows the fault that
+# trimmed it, because the simulator reports no cause or tval for a trim.
 vtest_ff8:
   vle8ff.v v8, (a0)
   csrr t1, vl
+  bgeu t1, a3, 1f
+  add t2, a0, t1
+  lb t3, 0(t2)
+1:
   ecall
 vtest_ff16:
   vle16ff.v v8, (a0)
   csrr t1, vl
+  bgeu t1, a3, 1f
+  slli t2, t1, 1
+  add t2, a0, t2
+  lh t3, 0(t2)
+1:
   ecall
 vtest_ff32:
   vle32ff.v v8, (a0)
   csrr t1, vl
+  bgeu t1, a3, 1f
+  slli t2, t1, 2
+  add t2, a0, t2
+  lw t3, 0(t2)
+1:
   ecall
 vtest_ff64:
   vle64ff.v v8, (a0)
   csrr t1, vl
+  bgeu t1, a3, 1f
+  slli t2, t1, 3
+  add t2, a0, t2
+  ld t3, 0(t2)
+1:
   ecall
 
   .section .bss

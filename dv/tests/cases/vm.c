@@ -6,7 +6,7 @@ extern char vtest_luxei[], vtest_loxei[], vtest_suxei[], vtest_soxei[];
 extern char vtest_ff8[], vtest_ff16[], vtest_ff32[], vtest_ff64[];
 
 void vec_setup(uint64_t vl, uint64_t vtype, const uint64_t *offsets);
-void enter_case(uint64_t base, uint64_t pc, uint64_t mpp);
+void enter_case(uint64_t base, uint64_t pc, uint64_t mpp, uint64_t count);
 
 typedef struct {
   uint64_t seq;
@@ -130,7 +130,9 @@ static void describe(int store, int first_only, unsigned size, unsigned count, u
   }
 }
 
-static void run(uint64_t base, const char *pc) { enter_case(base, (uint64_t)(uintptr_t)pc, (uint64_t)cur_priv); }
+static void run(uint64_t base, const char *pc, unsigned count) {
+  enter_case(base, (uint64_t)(uintptr_t)pc, (uint64_t)cur_priv, count);
+}
 
 void gather(int op, unsigned size, unsigned count, uint64_t base, const uint64_t *list) {
   static const char *const probes[] = {vtest_luxei, vtest_loxei, vtest_suxei, vtest_soxei};
@@ -139,7 +141,7 @@ void gather(int op, unsigned size, unsigned count, uint64_t base, const uint64_t
   }
   describe(op == OP_SUXEI || op == OP_SOXEI, 0, size, count, base);
   vec_setup(count, vtype_of(size), offsets);
-  run(base, probes[op]);
+  run(base, probes[op], count);
 }
 
 void fof(unsigned size, unsigned count, uint64_t base) {
@@ -149,5 +151,5 @@ void fof(unsigned size, unsigned count, uint64_t base) {
   }
   describe(0, 1, size, count, base);
   vec_setup(count, vtype_of(size), offsets);
-  run(base, pc);
+  run(base, pc, count);
 }
