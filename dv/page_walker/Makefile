@@ -3,6 +3,7 @@ RTL_DIR ?= $(ROOT)/rtl
 BUILD   ?= $(ROOT)/build/walker
 SEED    ?= 1
 SEEDS   ?= 1 2 3 4 5 6 7 8
+VERILATOR ?= verilator
 VFLAGS  := --cc --exe --build -j 4 --assert -Wno-fatal -Wno-lint -Wno-style \
            --x-assign unique --x-initial unique -CFLAGS -O1
 SOURCES  = $(RTL_DIR)/cvt_pkg.sv $(RTL_DIR)/cvt_page_walker_check.sv \
@@ -16,7 +17,9 @@ NAMES  := $(foreach b,$(BUILDS),$(firstword $(subst :, ,$(b))))
 
 field = $(word $(2),$(subst :, ,$(1)))
 
-.PHONY: test seeds lint coverage $(addprefix run-,$(NAMES))
+.PHONY: all test seeds lint coverage $(addprefix run-,$(NAMES))
+
+all: $(foreach n,$(NAMES),$(BUILD)/$(n)/Vcvt_page_walker_tb)
 
 test: $(addprefix run-,$(NAMES))
 
@@ -24,7 +27,7 @@ define build_rule
 $(BUILD)/$(call field,$(1),1)/Vcvt_page_walker_tb: $(SOURCES) $(HARNESS)
 	@mkdir -p $(BUILD)
 	@echo "build $(call field,$(1),1)"
-	@verilator $(VFLAGS) --Mdir $(BUILD)/$(call field,$(1),1) --top-module cvt_page_walker_tb \
+	@$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/$(call field,$(1),1) --top-module cvt_page_walker_tb \
 	  -GSv48=$(call field,$(1),2) -GNapot=$(call field,$(1),3) -GHwAd=$(call field,$(1),4) \
 	  -CFLAGS "-DTB_SV48=$(call field,$(1),2) -DTB_NAPOT=$(call field,$(1),3) -DTB_HW_AD=$(call field,$(1),4)" \
 	  $(SOURCES) $(HARNESS) > $(BUILD)/$(call field,$(1),1).log 2>&1 \
@@ -65,5 +68,5 @@ coverage: $(BUILD)/cov/Vcvt_page_walker_tb
 
 $(BUILD)/cov/Vcvt_page_walker_tb: $(SOURCES) $(HARNESS)
 	@mkdir -p $(BUILD)/cov
-	@verilator $(VFLAGS) --coverage-line --Mdir $(BUILD)/cov --top-module cvt_page_walker_tb \
+	@$(VERILATOR) $(VFLAGS) --coverage-line --Mdir $(BUILD)/cov --top-module cvt_page_walker_tb \
 	  $(SOURCES) $(HARNESS) > $(BUILD)/cov.log 2>&1 || { tail -n 30 $(BUILD)/cov.log; exit 1; }

@@ -9,12 +9,12 @@ mkdir -p "$logs"
 
 {
   for t in $($bin/cvt_tb list | awk '$1 !~ /^random/ {print $1}'); do echo "cvt_tb $t 1"; done
-  for seed in 0 1 2 3 4 5 6 7 8 9 10 11; do echo "cvt_tb random $seed"; done
-  for seed in 21 22 23; do echo "cvt_tb random_long $seed"; done
+  for seed in $(seq 0 39); do echo "cvt_tb random $seed"; done
+  for seed in $(seq 21 28); do echo "cvt_tb random_long $seed"; done
   for t in perm_faults review_noad_merge straddle_fault noncanonical_bare reset_traffic; do
     echo "cvt_tb_noad $t 1"
   done
-  for seed in 31 32 33 34; do echo "cvt_tb_noad random $seed"; done
+  for seed in $(seq 31 42); do echo "cvt_tb_noad random $seed"; done
   for f in dv/tests/cases/*.case build/spike/cases/*.case; do
     [ -f "$f" ] && echo "cvt_tb --replay $f"
   done
