@@ -1,0 +1,206 @@
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DELETE_ON_ERROR:
+.DEFAULT_GOAL := help
+
+RTL_DIR ?= rtl
+RTL_LIST ?= $(RTL_DIR)/cvt.f
+BUILD_DIR ?= build
+CI_DIR ?= $(BUILD_DIR)/ci
+
+VERILATOR ?= verilator
+SLANG ?= slang
+PYTHON ?= python3
+
+# shipped builds and the build wrapper parameters of each
+BUILDS := default no_sv48 no_napot no_hw_ad
+BUILD_PARAMS_default :=
+BUILD_PARAMS_no_sv48 := Sv48=0
+BUILD_PARAMS_no_napot := Napot=0
+BUILD_PARAMS_no_hw_ad := HwAd=0
+BUILD_TOP := cvt_build
+BUILD_WRAPPER := syn/cvt_build.sv
+
+LINT_WAIVERS := rtl/lint.vlt
+SLANG_WAIVERS := rtl/lint_slang.f
+
+# test lists
+#
+# Every name N in TEST_UNITS or TEST_TOP runs the command TEST_CMD_N from the
+# repository root. TEST_BUILD_N, when given, builds the test first, so that the
+# mutant runner can tell a mutant that does not build from one that the test catches.
+TEST_OUT ?= $(CI_DIR)/test
+TEST_JOBS ?= 2
+TEST_UNITS := fault_unit miss_tracker page_walker stlb
+TEST_TOP := top
+
+# unit testbenches, each on fixed seeds and in the builds it supports
+FAULT_UNIT_RUN = $(SIM) -f dv/fault_unit/tb.f --timescale 1ns/1ps --top tb_fault_unit --seed 1
+TEST_CMD_fault_unit = $(FAULT_UNIT_RUN) +seeds=6 && $(FAULT_UNIT_RUN) -G HwAd=0 +seeds=6 && \
+  $(FAULT_UNIT_RUN) -G Lanes=2 -G Entries=4 +seeds=6 +test=random
+
+MISS_TRACKER_RUN = $(SIM) -f dv/miss_tracker/tb.f --timescale 1ns/1ps --top tb_miss_tracker
+TEST_CMD_miss_tracker = for seed in 1 2 3 4; do \
+  $(MISS_TRACKER_RUN) --seed $$seed +seed=$$seed && \
+  $(MISS_TRACKER_RUN) -G HwAd=0 --seed $$seed +seed=$$seed || exit 1; done
+
+TEST_BUILD_page_walker = $(MAKE) -C dv/page_walker VERILATOR="$(SIM_VERILATE)" \
+  BUILD=$(CURDIR)/$(TEST_OUT)/page_walker all
+TEST_CMD_page_walker = $(MAKE) -C dv/page_walker VERILATOR="$(SIM_VERILATE)" \
+  BUILD=$(CURDIR)/$(TEST_OUT)/page_walker test
+
+TEST_CMD_stlb = for seed in 1 2 3 4; do \
+  $(SIM) -f dv/stlb/stlb.f --top tb_stlb --seed $$seed +seed=$$seed || exit 1; done
+
+# top-level testbench: every directed test, the targets, random seeds and the case replays
+TEST_BUILD_top = mkdir -p $(CURDIR)/$(TEST_OUT)/top && $(MAKE) -C dv/tb VERILATOR="$(SIM_VERILATE)" \
+  BUILD=$(CURDIR)/$(TEST_OUT)/top JOBS=$(TEST_JOBS)
+TEST_CMD_top = TB_BIN=$(TEST_OUT)/top dv/tb/run_tests.sh $(TEST_JOBS)
+
+# spike replay: the top-level harness command, which takes a case file as its last
+# argument, and the command that builds it
+SPIKE_REPLAY_BUILD ?= mkdir -p $(CURDIR)/$(BUILD_DIR)/spike/tb && \
+  $(MAKE) -C dv/tb ad VERILATOR="$(SIM_VERILATE)" BUILD=$(CURDIR)/$(BUILD_DIR)/spike/tb
+SPIKE_REPLAY_CMD ?= $(BUILD_DIR)/spike/tb/cvt_tb --replay
+
+# protocol models
+MODELS := messages messages_live resolve_pipe resolve_pipe_uncovered
+MODEL_DIR ?= model
+MODEL_OUT ?= $(CI_DIR)/model
+RUMUR ?= rumur
+RUMUR_FLAGS ?= --deadlock-detection stuck
+
+# variants are edited copies of a base model
+MODEL_BASE_messages_live := messages
+MODEL_EDIT_messages_live := -e 's/^  MaxRebind: 1;/  MaxRebind: 0;/' \
+  -e 's/^  CheckLiveness: false;/  CheckLiveness: true;/'
+MODEL_BASE_resolve_pipe_uncovered := resolve_pipe
+MODEL_EDIT_resolve_pipe_uncovered := -e 's/^  FenceCovers: true;/  FenceCovers: false;/'
+MODEL_CC ?= cc
+MODEL_CFLAGS ?= -O2 -mcx16 -pthread
+
+# mutants of these tests run in CI; a test joins once it first passes
+MUTANT_TESTS ?= fault_unit miss_tracker page_walker stlb top
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_OUT ?= $(BUILD_DIR)/mutants
+MUTANT_TIMEOUT ?= 300
+MUTANT_SEED ?= chaco-vtlb-1
+MUTANT_TOP_TEST ?= top
+
+include tools/flow.mk
+
+.PHONY: help lint test model mutants mutants-draw mutants-all clean
+
+help:
+	@echo "targets: lint test elab coverage formal mutants model synth spike pnr clean"
+
+# lint
+
+lint: $(addprefix lint-,$(BUILDS))
+	@echo "lint: $(words $(BUILDS)) builds clean"
+
+lint-%:
+	@mkdir -p $(CI_DIR)/lint
+	@echo "lint $* (verilator)"
+	@$(VERILATOR) --lint-only -Wall --top-module $(BUILD_TOP) \
+	  $(addprefix -G,$(BUILD_PARAMS_$*)) $(LINT_WAIVERS) -f $(RTL_LIST) $(BUILD_WRAPPER) \
+	  > $(CI_DIR)/lint/verilator_$*.log 2>&1 \
+	  || { cat $(CI_DIR)/lint/verilator_$*.log; exit 1; }
+	@echo "lint $* (slang)"
+	@$(SLANG) --top $(BUILD_TOP) -Wextra -Werror --error-limit 0 \
+	  $(addprefix -G ,$(BUILD_PARAMS_$*)) -f $(SLANG_WAIVERS) -f $(RTL_LIST) $(BUILD_WRAPPER) \
+	  > $(CI_DIR)/lint/slang_$*.log 2>&1 \
+	  || { cat $(CI_DIR)/lint/slang_$*.log; exit 1; }
+
+# tests
+
+test:
+	@tests="$(strip $(TEST_UNITS) $(TEST_TOP))"; \
+	if [ -z "$$tests" ]; then echo "test: no tests listed in TEST_UNITS or TEST_TOP"; exit 1; fi; \
+	passed=0; failed=0; \
+	for t in $$tests; do \
+	  if $(MAKE) --no-print-directory test-build-$$t test-$$t; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL $$t"; \
+	  fi; \
+	done; \
+	echo "test: $$passed passed, $$failed failed"; \
+	if [ -d $(TEST_OUT)/top/logs ]; then grep -h '^target \|^figure ' $(TEST_OUT)/top/logs/*.log; fi; \
+	[ $$failed -eq 0 ]
+
+test-build-%:
+	$(if $(strip $(TEST_BUILD_$*)),@mkdir -p $(TEST_OUT)/$* && echo "build $*" && \
+	  ( $(TEST_BUILD_$*) ) > $(TEST_OUT)/$*/build.log 2>&1 \
+	  || { tail -n 40 $(TEST_OUT)/$*/build.log; echo "build of $* failed"; exit 1; },@true)
+
+test-check-%:
+	$(if $(strip $(TEST_CMD_$*)),@true,@echo "test $*: TEST_CMD_$* is not set"; exit 1)
+
+test-%: test-check-%
+	@mkdir -p $(TEST_OUT)/$*
+	@echo "test $*"
+	@( $(TEST_CMD_$*) ) > $(TEST_OUT)/$*/run.log 2>&1 \
+	  || { tail -n 40 $(TEST_OUT)/$*/run.log; echo "test $* failed"; exit 1; }
+
+# protocol models
+
+model:
+	@mkdir -p $(MODEL_OUT)
+	@$(foreach m,$(MODELS),\
+	  echo "model $(m)"; \
+	  sed -e '' $(MODEL_EDIT_$(m)) $(MODEL_DIR)/$(or $(MODEL_BASE_$(m)),$(m)).m \
+	    > $(MODEL_OUT)/$(m).m; \
+	  $(RUMUR) $(RUMUR_FLAGS) --output $(MODEL_OUT)/$(m).c $(MODEL_OUT)/$(m).m; \
+	  $(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_OUT)/$(m) $(MODEL_OUT)/$(m).c; \
+	  timeout 300 $(MODEL_OUT)/$(m) > $(MODEL_OUT)/$(m).log 2>&1 \
+	    || { tail -n 40 $(MODEL_OUT)/$(m).log; echo "model $(m) failed"; exit 1; }; \
+	  grep -A2 "State Space Explored" $(MODEL_OUT)/$(m).log | tail -n 1;)
+
+# formal proofs
+
+FORMAL_DIR ?= formal
+FORMAL_OUT ?= $(BUILD_DIR)/formal
+FORMAL_PROOFS ?= cvt_ctx_fence cvt_page_walker cvt_miss_tracker cvt_fault_unit
+FORMAL_TIMEOUT ?= 300
+SBY ?= sby
+
+.PHONY: formal
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+	@echo "formal: $(words $(FORMAL_PROOFS)) proofs passed"
+
+# sby exits 0 only on PASS, so a failed, unknown or timed out proof stops the target
+formal-%:
+	@mkdir -p $(FORMAL_OUT)
+	@echo "formal $*"
+	@cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) $(SBY) -f $*.sby -d $(abspath $(FORMAL_OUT))/$* \
+	  > $(abspath $(FORMAL_OUT))/$*.log 2>&1 \
+	  || { grep -E "summary|DONE|ERROR" $(abspath $(FORMAL_OUT))/$*.log | tail -n 20; \
+	       echo "formal $* failed"; exit 1; }
+	@grep -E "DONE|Elapsed clock" $(abspath $(FORMAL_OUT))/$*.log | sed 's/^SBY *[0-9:]* //'
+
+# coverage
+
+include dv/coverage/coverage.mk
+
+# mutants
+
+mutants:
+	$(if $(strip $(MUTANT_TESTS)),@dv/mutants/run.sh --table $(MUTANT_TABLE) --out $(MUTANT_OUT) \
+	  --timeout $(MUTANT_TIMEOUT) --tests "$(MUTANT_TESTS)",@echo "mutants: no test listed in MUTANT_TESTS")
+
+mutants-draw:
+	$(PYTHON) dv/mutants/draw.py --seed $(MUTANT_SEED) --top-test $(MUTANT_TOP_TEST) \
+	  --table $(MUTANT_TABLE) --work $(MUTANT_OUT)
+
+mutants-all:
+	@dv/mutants/run.sh --table $(MUTANT_TABLE) --out $(MUTANT_OUT) --timeout $(MUTANT_TIMEOUT)
+
+# spike check
+
+SPIKE_OUT ?= $(BUILD_DIR)/spike
+include dv/spike/spike.mk
+
+clean:
+	rm -rf $(BUILD_DIR)
