@@ -602,6 +602,7 @@ module cvt_fault_unit
   // the record follows the last group of its instruction
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       release_fire && head_last |=> result_valid_o && !fault_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !result_valid_q |-> !result_last_q);
 
   // ring never overflows
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= ring_cnt_t'(Entries));
