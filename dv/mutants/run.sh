@@ -4,6 +4,8 @@ set -euo pipefail
 table=dv/mutants/mutants.tsv
 out=build/mutants
 timeout_s=300
+proof_timeout_s=900
+root=$PWD
 tests=""
 make_cmd=${MAKE:-make}
 
@@ -45,7 +47,7 @@ open(path, "w").write("\n".join(lines))
 PY
 }
 
-killed=0; survived=0; waived=0; timed_out=0; no_build=0; gone=0; no_test=0
+killed=0; survived=0; waived=0; equivalent=0; timed_out=0; no_build=0; gone=0; no_test=0
 
 while IFS=$'\t' read -r -u 3 id file line kind operator old new test waiver; do
   case "$id" in ''|'#'*|id) continue ;; esac
@@ -71,7 +73,16 @@ while IFS=$'\t' read -r -u 3 id file line kind operator old new test waiver; do
     timeout -k 10 "$timeout_s" "$make_cmd" -C "$dir/tree" --no-print-directory -s "test-$test" \
       > "$dir/run.log" 2>&1 || status=$?
     if [ $status -eq 0 ]; then
-      if [ -n "$waiver" ]; then result=waived; else result=survived; fi
+      if [[ "$waiver" == equivalent* ]]; then
+        # a survivor that the table calls equivalent must be proved so against the pristine rtl/
+        cp -r rtl "$dir/gold"
+        if (cd "$dir" && timeout "$proof_timeout_s" eqy -f "$root/dv/mutants/equiv/$id.eqy") \
+             > "$dir/proof.log" 2>&1; then
+          result=equivalent
+        else
+          result=survived
+        fi
+      elif [ -n "$waiver" ]; then result=waived; else result=survived; fi
     elif [ $status -eq 124 ]; then
       result=timeout
     else
@@ -83,6 +94,7 @@ while IFS=$'\t' read -r -u 3 id file line kind operator old new test waiver; do
     killed) killed=$((killed + 1)) ;;
     survived) survived=$((survived + 1)) ;;
     waived) waived=$((waived + 1)) ;;
+    equivalent) equivalent=$((equivalent + 1)) ;;
     timeout) timed_out=$((timed_out + 1)) ;;
     no-build) no_build=$((no_build + 1)) ;;
     gone) gone=$((gone + 1)) ;;
@@ -92,8 +104,11 @@ while IFS=$'\t' read -r -u 3 id file line kind operator old new test waiver; do
   printf '%-4s %-14s %-9s %s:%s %s\n' "$id" "$test" "$result" "$file" "$line" "$operator"
 done 3< "$table"
 
-echo "mutants: $killed killed, $survived survived, $waived waived, $timed_out timed out," \
+echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived," \
+  "$timed_out timed out," \
   "$no_build did not build, $gone lines gone, $no_test without a test command"
 failed=$((survived + timed_out + no_build + gone + no_test))
-echo "mutants: $((killed + waived)) passed, $failed failed"
+echo "mutants: $((killed + equivalent + waived)) passed, $failed failed"
+# at most two mutants may be waived
+if [ $waived -gt 2 ]; then echo "mutants: $waived waived, more than two"; failed=$((failed + 1)); fi
 [ $failed -eq 0 ]
