@@ -124,9 +124,10 @@ target named beside it. The targets are those of the requirements.
 | protocol models | each run under five minutes | 4 runs, no error (14.5 million states in the largest) | `make model` |
 
 The synthesis slacks take ideal clocks and estimate wires from fan-out. The
-layout figures come from the stock flow's final report over the slow and fast
-corners, with the port delays of `syn/cvt_top.sdc`, which are the project's
-own budget because the requirements give none.
+layout figures come from the stock flow's final report, with the WC and BC
+corners set in `syn/config.mk` and the port delays of `syn/cvt_top.sdc`
+(600 ps maximum and 60 ps or 100 ps minimum at every port). The port delays
+are the project's own budget, because the requirements give none.
 
 ## Known issues
 
