@@ -62,9 +62,6 @@ have the same fields.
    * - ``asid_width``
      - 16
      - ASID bits
-   * - ``pa_width``
-     - 56
-     - physical address bits
    * - ``sv48``
      - 1
      - build option: Sv48 translation

@@ -31,7 +31,6 @@ module cvt_fault_unit_formal
       wc_entries: 4,
       sb_entries: 4,
       asid_width: 16,
-      pa_width: 56,
       sv48: 1'b1,
       napot: 1'b1,
       hw_ad: 1'b1

@@ -37,7 +37,6 @@ module cvt_miss_tracker_formal
       wc_entries: 4,
       sb_entries: 4,
       asid_width: 16,
-      pa_width: 56,
       sv48: 1'b1,
       napot: 1'b1,
       hw_ad: 1'b1

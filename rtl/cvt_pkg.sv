@@ -13,7 +13,6 @@ package cvt_pkg;
     int unsigned wc_entries;
     int unsigned sb_entries;
     int unsigned asid_width;
-    int unsigned pa_width;
     bit          sv48;
     bit          napot;
     bit          hw_ad;
@@ -31,7 +30,6 @@ package cvt_pkg;
     wc_entries:   16,
     sb_entries:   64,
     asid_width:   16,
-    pa_width:     56,
     sv48:         1'b1,
     napot:        1'b1,
     hw_ad:        1'b1

@@ -50,7 +50,6 @@ module cvt_tb_top
       wc_entries: CvtDefaultCfg.wc_entries,
       sb_entries: CvtDefaultCfg.sb_entries,
       asid_width: CvtDefaultCfg.asid_width,
-      pa_width: CvtDefaultCfg.pa_width,
       sv48: Sv48,
       napot: Napot,
       hw_ad: HwAd
