@@ -303,11 +303,15 @@ Context, fences and kills
 
 Two generation registers each hold satp, privilege, SUM and MXR. A context
 transfer writes the non-current generation and flips ``cur_gen`` for the
-next cycle. ``gen_tlb_ok`` clears for the non-current generation when both
-hold one ASID with a different root or mode. ``gen_fill_ok`` is set for the
-current generation only. ``gen_release`` is high for a generation that is
-not current and has no active tag, and the context port is ready only while
-it is high for the non-current generation.
+next cycle. The context and fence control keeps only the low ``asid_width``
+bits of the satp ASID and of the fence's rs2 ASID and clears the bits above,
+so the TLBs, the walk cache and the miss tracker compare ASIDs at full width
+and agree on every ASID in a narrower build. ``gen_tlb_ok`` clears for the
+non-current generation when both hold one ASID with a different root or
+mode. ``gen_fill_ok`` is set for the current generation only.
+``gen_release`` is high for a generation that is not current and has no
+active tag, and the context port is ready only while it is high for the
+non-current generation.
 
 A fence is accepted in cycle A. Cycle A+1 is the mark cycle. In it the fence
 control drives ``fence_mark`` with the command, the vector TLB, the superpage

@@ -61,7 +61,7 @@ have the same fields.
      - scoreboard entries
    * - ``asid_width``
      - 16
-     - ASID bits
+     - ASID bits taken from the context and fence ports, at most 16
    * - ``sv48``
      - 1
      - build option: Sv48 translation
@@ -401,7 +401,7 @@ Context port
      - ``SatpBare`` (0), ``SatpSv39`` (8) or ``SatpSv48`` (9)
    * - ``asid``
      - ``asid_t`` (16 bits)
-     - satp.ASID
+     - satp.ASID. Bits at and above ``asid_width`` are ignored
    * - ``root_ppn``
      - ``ppn_t`` (44 bits)
      - satp.PPN of the root page table
@@ -442,7 +442,7 @@ Fence port
      - rs2 is not x0
    * - ``asid``
      - ``asid_t``
-     - value of rs2 (ASID)
+     - value of rs2 (ASID). Bits at and above ``asid_width`` are ignored
 
 ``fence_ready_o`` is high while no fence is in progress. A fence is in
 progress from the cycle after its acceptance up to and including the cycle

@@ -43,6 +43,9 @@ module cvt_ctx_fence
       mxr: 1'b0
   };
 
+  // asid bits above the configured width are dropped here, so every unit compares full width
+  localparam asid_t AsidMask = asid_t'((32'd1 << Cfg.asid_width) - 32'd1);
+
   gen_ctx_t [NumGens-1:0] gen_q;
   logic cur_q;
   fence_state_e fence_state_q;
@@ -84,7 +87,7 @@ module cvt_ctx_fence
   assign ctx_take = ctx_valid_i && ctx_ready_o;
 
   assign ctx_new.mode = satp_mode_e'(ctx_i.mode);
-  assign ctx_new.asid = asid_t'(ctx_i.asid);
+  assign ctx_new.asid = asid_t'(ctx_i.asid) & AsidMask;
   assign ctx_new.root_ppn = ppn_t'(ctx_i.root_ppn);
   assign ctx_new.priv = priv_e'(ctx_i.priv);
   assign ctx_new.sum = ctx_i.sum;
@@ -125,11 +128,16 @@ module cvt_ctx_fence
       fence_state_q <= fence_state_d;
       if (fence_take) begin
         fence_cmd_q.asid_valid <= fence_i.rs2_nz;
-        fence_cmd_q.asid <= asid_t'(fence_i.asid);
+        fence_cmd_q.asid <= asid_t'(fence_i.asid) & AsidMask;
         fence_cmd_q.va_valid <= fence_i.rs1_nz;
         fence_cmd_q.vpn <= vpn_t'(fence_i.va[PgOffW+:VpnW]);
       end
     end
+  end
+
+  // build checks
+  if (Cfg.asid_width > AsidW) begin : g_asid_check
+    $error("ASID width above the port width");
   end
 
 `ifndef SYNTHESIS

@@ -27,8 +27,6 @@ module cvt_page_walker_cache
   localparam int unsigned Entries = Cfg.wc_entries;
   localparam int unsigned IndexW = (Entries > 1) ? $clog2(Entries) : 1;
 
-  localparam asid_t AsidMask = asid_t'((32'd1 << Cfg.asid_width) - 32'd1);
-
   typedef logic [IndexW-1:0] index_t;
 
   typedef struct packed {
@@ -76,7 +74,7 @@ module cvt_page_walker_cache
   always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
       match[i] = lookup_valid_i && valid_q[i] && entry_q[i].sv48 == lookup_sv48_i &&
-                 (entry_q[i].shared || entry_q[i].asid == (lookup_asid_i & AsidMask)) &&
+                 (entry_q[i].shared || entry_q[i].asid == lookup_asid_i) &&
                  ((entry_q[i].vpn ^ lookup_vpn_i) &
                   prefix_mask(entry_q[i].level, entry_q[i].sv48)) == '0;
       match_level1[i] = match[i] && entry_q[i].level == 2'd1;
@@ -107,7 +105,7 @@ module cvt_page_walker_cache
     for (int unsigned i = 0; i < Entries; i++) begin
       same[i] = valid_q[i] && entry_q[i].level == fill_level_i &&
                 entry_q[i].sv48 == fill_sv48_i &&
-                (entry_q[i].shared || entry_q[i].asid == (fill_asid_i & AsidMask)) &&
+                (entry_q[i].shared || entry_q[i].asid == fill_asid_i) &&
                 ((entry_q[i].vpn ^ fill_vpn_i) & prefix_mask(fill_level_i, fill_sv48_i)) == '0;
     end
   end
@@ -127,7 +125,7 @@ module cvt_page_walker_cache
   always_comb begin
     for (int unsigned i = 0; i < Entries; i++) begin
       covered[i] = (!fence_cmd_i.asid_valid ||
-                    (!entry_q[i].shared && entry_q[i].asid == (fence_cmd_i.asid & AsidMask))) &&
+                    (!entry_q[i].shared && entry_q[i].asid == fence_cmd_i.asid)) &&
                    (!fence_cmd_i.va_valid ||
                     ((entry_q[i].vpn ^ fence_cmd_i.vpn) &
                      prefix_mask(entry_q[i].level, entry_q[i].sv48)) == '0);
@@ -153,7 +151,7 @@ module cvt_page_walker_cache
       entry_q[fill_index] <= '{
           level: fill_level_i,
           sv48: fill_sv48_i,
-          asid: fill_asid_i & AsidMask,
+          asid: fill_asid_i,
           shared: fill_global_i,
           vpn: fill_vpn_i & prefix_mask(fill_level_i, fill_sv48_i),
           ppn: fill_ppn_i

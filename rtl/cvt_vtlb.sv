@@ -23,7 +23,6 @@ module cvt_vtlb
   localparam int unsigned Entries = Cfg.vtlb_entries;
   localparam int unsigned IdxW = $clog2(Entries);
   localparam int unsigned Ports = (Cfg.lookup_ports < NumPorts) ? Cfg.lookup_ports : NumPorts;
-  localparam asid_t AsidMask = asid_t'((32'd1 << Cfg.asid_width) - 32'd1);
 
   typedef logic [IdxW-1:0] idx_t;
 
@@ -44,10 +43,6 @@ module cvt_vtlb
       size = PgSize1G;
     end
     return vpn_mask(size);
-  endfunction
-
-  function automatic logic asid_match(asid_t a, asid_t b);
-    return ((a ^ b) & AsidMask) == '0;
   endfunction
 
   logic      [ Entries-1:0]              valid_q;
@@ -72,7 +67,7 @@ module cvt_vtlb
       for (int e = 0; e < Entries; e++) begin
         hit[p][e] = lookup_ok && valid_q[e] &&
             ((entry_q[e].vpn ^ lk_i[p].vpn) & page_mask(entry_q[e].x.psize)) == '0 &&
-            (entry_q[e].x.g || asid_match(entry_q[e].asid, lookup_asid)) &&
+            (entry_q[e].x.g || entry_q[e].asid == lookup_asid) &&
             !(Cfg.hw_ad && lk_i[p].store && !entry_q[e].x.d);
         hit_xlate[p] = hit_xlate[p] | (hit[p][e] ? entry_q[e].x : '0);
       end
@@ -141,7 +136,7 @@ module cvt_vtlb
     for (int e = 0; e < Entries; e++) begin
       overlap[e] = valid_q[e] && ((entry_q[e].vpn ^ fill_q.vpn) & page_mask(entry_q[e].x.psize) &
                                   page_mask(fill_q.x.psize)) == '0 &&
-          (entry_q[e].x.g || fill_q.x.g || asid_match(entry_q[e].asid, fill_q.asid));
+          (entry_q[e].x.g || fill_q.x.g || entry_q[e].asid == fill_q.asid);
     end
     kept = valid_q & ~overlap;
   end
@@ -174,7 +169,7 @@ module cvt_vtlb
       logic in_va;
       logic in_asid;
       in_va = ((entry_q[e].vpn ^ fence_cmd_i.vpn) & page_mask(entry_q[e].x.psize)) == '0;
-      in_asid = !entry_q[e].x.g && asid_match(entry_q[e].asid, fence_cmd_i.asid);
+      in_asid = !entry_q[e].x.g && entry_q[e].asid == fence_cmd_i.asid;
       covered[e] = (!fence_cmd_i.va_valid || in_va) && (!fence_cmd_i.asid_valid || in_asid);
     end
   end
@@ -192,7 +187,7 @@ module cvt_vtlb
   always_ff @(posedge clk_i) begin
     if (fill_write) begin
       entry_q[victim].vpn <= fill_q.vpn;
-      entry_q[victim].asid <= fill_q.asid & AsidMask;
+      entry_q[victim].asid <= fill_q.asid;
       entry_q[victim].x <= fill_q.x;
     end
   end

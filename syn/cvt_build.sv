@@ -1,9 +1,10 @@
 module cvt_build
   import cvt_pkg::*;
 #(
-    parameter bit Sv48  = 1'b1,
+    parameter bit Sv48 = 1'b1,
     parameter bit Napot = 1'b1,
-    parameter bit HwAd  = 1'b1
+    parameter bit HwAd = 1'b1,
+    parameter int unsigned AsidWidth = CvtDefaultCfg.asid_width
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -49,7 +50,7 @@ module cvt_build
       walk_slots: CvtDefaultCfg.walk_slots,
       wc_entries: CvtDefaultCfg.wc_entries,
       sb_entries: CvtDefaultCfg.sb_entries,
-      asid_width: CvtDefaultCfg.asid_width,
+      asid_width: AsidWidth,
       sv48: Sv48,
       napot: Napot,
       hw_ad: HwAd
