@@ -303,4 +303,170 @@ module cvt_top
     .grant_trk_o    (grant_trk)
   );
 
+`ifndef SYNTHESIS
+  // the assertions take the asynchronous reset as their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+  localparam int unsigned FenceAckBound = 300;
+  localparam int unsigned FenceAgeW = $clog2(FenceAckBound + 1);
+  localparam logic [FenceAgeW-1:0] FenceAgeMax = FenceAgeW'(FenceAckBound);
+  localparam int unsigned NumElems = 1 << ElemIdxW;
+
+  logic elem_take;
+  logic result_take;
+  logic fault_take;
+  logic fence_take;
+
+  assign elem_take   = elem_valid_i && elem_ready_o;
+  assign result_take = result_valid_o && result_ready_i;
+  assign fault_take  = fault_valid_o && fault_ready_i;
+  assign fence_take  = fence_valid_i && fence_ready_o;
+
+  // instructions seen at the ports
+  logic                             beat_open_q;
+  logic                             first_beat;
+  logic [NumTags-1:0]               tag_open_q;
+  logic [NumTags-1:0]               tag_last_q;
+  logic [NumTags-1:0][NumElems-1:0] elem_wait_q;
+
+  assign first_beat = elem_take && !beat_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_open_q <= 1'b0;
+      tag_open_q  <= '0;
+      tag_last_q  <= '0;
+      elem_wait_q <= '0;
+    end else begin
+      if (elem_take) begin
+        beat_open_q <= !elem_i.last;
+      end
+
+      if (fault_take) begin
+        tag_open_q[fault_o.tag] <= 1'b0;
+        tag_last_q[fault_o.tag] <= 1'b0;
+      end
+      if (first_beat) begin
+        tag_open_q[elem_i.tag] <= 1'b1;
+      end
+      if (elem_take && elem_i.last) begin
+        tag_last_q[elem_i.tag] <= 1'b1;
+      end
+
+      if (result_take) begin
+        for (int l = 0; l < NumLanes; l++) begin
+          if (result_o.lane[l].valid) begin
+            elem_wait_q[result_o.tag][result_o.lane[l].idx] <= 1'b0;
+          end
+        end
+      end
+      if (elem_take) begin
+        for (int l = 0; l < NumLanes; l++) begin
+          if (elem_i.lane[l].active) begin
+            elem_wait_q[elem_i.tag][elem_i.lane[l].idx] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // fence in progress
+  logic                 fence_open_q;
+  logic [FenceAgeW-1:0] fence_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_open_q <= 1'b0;
+      fence_age_q  <= '0;
+    end else if (fence_take) begin
+      fence_open_q <= 1'b1;
+      fence_age_q  <= FenceAgeW'(1);
+    end else if (fence_ack_o) begin
+      fence_open_q <= 1'b0;
+    end else if (fence_open_q) begin
+      fence_age_q <= fence_age_q + 1'b1;
+    end
+  end
+
+  // inputs held until taken
+  elem_held_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      elem_valid_i && !elem_ready_o |=> elem_valid_i && $stable(elem_i))
+  else $error("cvt_top: element beat dropped or changed before it was taken");
+
+  ctx_held_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      ctx_valid_i && !ctx_ready_o |=> ctx_valid_i && $stable(ctx_i))
+  else $error("cvt_top: context write dropped or changed before it was taken");
+
+  fence_held_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      fence_valid_i && !fence_ready_o |=> fence_valid_i && $stable(fence_i))
+  else $error("cvt_top: fence dropped or changed before it was taken");
+
+  mem_rsp_held_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_rsp_valid_i && !mem_rsp_ready_o |=> mem_rsp_valid_i && $stable(mem_rsp_i))
+  else $error("cvt_top: memory response dropped or changed before it was taken");
+
+  // outputs held until taken
+  result_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_o && !result_ready_i |=> result_valid_o && $stable(result_o))
+  else $error("cvt_top: result group dropped or changed before it was taken");
+
+  fault_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fault_valid_o && !fault_ready_i |=> fault_valid_o && $stable(fault_o))
+  else $error("cvt_top: fault record dropped or changed before it was taken");
+
+  mem_req_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_valid_o && !mem_req_ready_i |=> mem_req_valid_o && $stable(mem_req_o))
+  else $error("cvt_top: memory request dropped or changed before it was taken");
+
+  // quiet in reset
+  reset_quiet_a :
+  assert property (@(posedge clk_i) !rst_ni |->
+      !elem_ready_o && !result_valid_o && !fault_valid_o && !ctx_ready_o &&
+      !fence_ready_o && !fence_ack_o && !mem_req_valid_o && !mem_rsp_ready_o)
+  else $error("cvt_top: valid or ready output high in reset");
+
+  // one acknowledge per fence
+  fence_one_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_take |-> !fence_open_q)
+  else $error("cvt_top: fence accepted before the previous acknowledge");
+
+  fence_ack_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fence_ack_o |-> fence_open_q)
+  else $error("cvt_top: acknowledge without an accepted fence");
+
+  fence_bound_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fence_open_q && !fence_ack_o |-> fence_age_q < FenceAgeMax)
+  else $error("cvt_top: fence not acknowledged within %0d cycles", FenceAckBound);
+
+  // results only for waiting elements of open instructions
+  result_open_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_o |-> tag_open_q[result_o.tag])
+  else $error("cvt_top: result group for tag %0d with no open instruction", result_o.tag);
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_check
+    result_elem_a :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        result_valid_o && result_o.lane[l].valid |->
+        elem_wait_q[result_o.tag][result_o.lane[l].idx])
+    else $error("cvt_top: lane %0d answers element %0d of tag %0d, which is not waiting",
+                l, result_o.lane[l].idx, result_o.tag);
+  end
+
+  // the record follows the last group of its instruction
+  fault_after_results_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fault_valid_o |-> tag_open_q[fault_o.tag] && tag_last_q[fault_o.tag] &&
+      elem_wait_q[fault_o.tag] == '0 && !(result_valid_o && result_o.tag == fault_o.tag))
+  else $error("cvt_top: fault record for tag %0d before its last result group", fault_o.tag);
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
