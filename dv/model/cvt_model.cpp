@@ -252,6 +252,12 @@ Kind release_check(const Walk &w, const Context &ctx, bool store, const Options 
 
 Model::Model(PteMemory &mem, Options opt) : mem_(mem), opt_(opt) {}
 
+// bits above the configured width are ignored at the context and fence ports
+uint16_t Model::port_asid(uint16_t asid) const {
+  if (opt_.asid_width >= 16) return asid;
+  return uint16_t(asid & ((1u << opt_.asid_width) - 1));
+}
+
 void Model::error(const std::string &msg) {
   if (errors.size() < 200) errors.push_back(msg);
 }
@@ -323,6 +329,7 @@ void Model::context_write(const Context &ctx, uint64_t cycle) {
     }
   }
   gen_[other] = ctx;
+  gen_[other].asid = port_asid(ctx.asid);
   cur_ = other;
 }
 
@@ -330,6 +337,7 @@ void Model::fence_accept(const Fence &f, uint64_t cycle) {
   if (fence_open_) error("cycle " + std::to_string(cycle) + ": fence accepted during a fence");
   FenceEvent e;
   e.fence = f;
+  e.fence.asid = port_asid(f.asid);
   e.accept_cycle = cycle;
   e.version = mem_.version();
   fences_.push_back(e);

@@ -40,6 +40,7 @@ struct Options {
   bool sv48 = true;
   bool napot = true;
   bool hw_ad = true;
+  unsigned asid_width = 16;
 };
 
 struct Context {
@@ -234,6 +235,7 @@ class Model {
 
   const Options &options() const { return opt_; }
   const Context &current_context() const { return gen_[cur_]; }
+  uint16_t port_asid(uint16_t asid) const;
 
   // port events in cycle order, a beat before a context write or fence of its cycle
   uint64_t beat(const BeatIn &b, uint64_t cycle);

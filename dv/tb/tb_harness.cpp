@@ -113,6 +113,7 @@ Harness::Harness(uint64_t seed, bool hw_ad, const std::string &test_name)
     : rng(seed * 0x9e3779b97f4a7c15ull + 17), tables(mem, 0x80000000ull), name(test_name) {
   cvtm::Options opt;
   opt.hw_ad = hw_ad;
+  opt.asid_width = TB_ASID_WIDTH;
   model = std::make_unique<cvtm::Model>(mem, opt);
   trace_ = std::getenv("CVT_TB_TRACE") != nullptr;
   keep_going_ = std::getenv("CVT_TB_KEEP_GOING") != nullptr;

@@ -11,6 +11,10 @@
 
 #include "cvt_model.h"
 
+#ifndef TB_ASID_WIDTH
+#define TB_ASID_WIDTH 16
+#endif
+
 class Vcvt_tb_top;
 class VerilatedContext;
 
