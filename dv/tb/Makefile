@@ -26,3 +26,14 @@ ad: $(BUILD)/cvt_tb
 noad: $(BUILD)/cvt_tb_noad
 
 .PHONY: all ad noad
+
+# asid reduced to eight bits at the context and fence ports
+all: $(BUILD)/cvt_tb_asid8
+
+$(BUILD)/cvt_tb_asid8: $(SOURCES) $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) $(TB_HDR)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -CFLAGS -DTB_HW_AD=1 -CFLAGS -DTB_ASID_WIDTH=8 -GAsidWidth=8 \
+	  --Mdir $(BUILD)/obj_asid8 -f rtl/cvt.f $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) -o $@
+
+asid8: $(BUILD)/cvt_tb_asid8
+
+.PHONY: asid8

@@ -1,6 +1,7 @@
 module cvt_tb_top
   import cvt_pkg::*;
 #(
+    parameter int unsigned AsidWidth = CvtDefaultCfg.asid_width,
     parameter bit HwAd  = 1'b1,
     parameter bit Sv48  = 1'b1,
     parameter bit Napot = 1'b1
@@ -49,7 +50,7 @@ module cvt_tb_top
       walk_slots: CvtDefaultCfg.walk_slots,
       wc_entries: CvtDefaultCfg.wc_entries,
       sb_entries: CvtDefaultCfg.sb_entries,
-      asid_width: CvtDefaultCfg.asid_width,
+      asid_width: AsidWidth,
       pa_width: CvtDefaultCfg.pa_width,
       sv48: Sv48,
       napot: Napot,
