@@ -1,0 +1,267 @@
+#include <algorithm>
+
+#include "tb_directed.h"
+
+namespace tb {
+
+using namespace cvtm;
+
+namespace {
+
+const Model::Instance *instance_of(const Harness &h, const Insn *i) {
+  return i->model_id ? h.model->instance(i->model_id) : nullptr;
+}
+
+InsnPrediction predict_for(const Harness &h, const Context &ctx, const Insn &i) {
+  return h.model->predict(ctx, i.store, i.fof, i.size, i.elems);
+}
+
+// record and every element against the model's prediction under ctx
+void expect_predicted(Harness &h, const Insn *i, const Context &ctx, bool check_pa,
+                      const std::string &what) {
+  InsnPrediction p = predict_for(h, ctx, *i);
+  expect_record(h, i, p.outcome, p.cause, p.idx, p.tval, what);
+  for (size_t k = 0; k < i->elems.size(); ++k) {
+    unsigned idx = i->elems[k].first;
+    const ResultLane *l = h.element(i, idx);
+    if (!l) {
+      h.fail(what + ": element " + std::to_string(idx) + " never answered");
+      continue;
+    }
+    bool faulted = p.outcome != Outcome::Complete && idx >= p.idx;
+    if (!check_pa || faulted) continue;
+    const ElementPrediction &e = p.elems[k];
+    if (l->squash || l->pa != e.pa || l->psize != e.size)
+      h.fail(what + ": element " + std::to_string(idx) +
+             (l->squash ? " squashed" : " pa " + hexs(l->pa)) + ", model gives pa " + hexs(e.pa));
+  }
+}
+
+// the element port accept cycle of element idx
+uint64_t accepted_in(const Harness &h, const Insn *i, unsigned idx) {
+  const Model::Instance *in = instance_of(h, i);
+  if (!in) return UINT64_MAX;
+  auto it = in->elems.find(idx);
+  return it == in->elems.end() ? UINT64_MAX : it->second.accept_cycle;
+}
+
+// queue each action just before the tick of its cycle
+void run_schedule(Harness &h, std::vector<std::pair<uint64_t, std::function<void()>>> steps) {
+  uint64_t last = 0;
+  for (const auto &s : steps) last = std::max(last, s.first);
+  while (h.cycle <= last && !h.failed()) {
+    for (const auto &s : steps)
+      if (s.first == h.cycle) s.second();
+    h.tick();
+  }
+}
+
+Fence fence_form(int form, uint64_t va, uint16_t asid) {
+  Fence f;
+  f.rs1_nz = form & 2;
+  f.va = va;
+  f.rs2_nz = form & 1;
+  f.asid = asid;
+  return f;
+}
+
+// fence accepted while beats sit in E0, E1 and E2
+
+bool fence_front_end(uint64_t seed) {
+  bool pass = true;
+  for (int split = 0; split < 2; ++split) {
+    for (int form = 0; form < 4; ++form) {
+      for (int offset = -1; offset <= 1; ++offset) {
+        std::string run = std::string("fence_front_end ") +
+                          (split ? "three gathers" : "one gather") + ", form " +
+                          std::to_string(form) + ", offset " + std::to_string(offset);
+        Harness h(seed + uint64_t(split * 12 + form * 3 + offset + 1), TB_HW_AD, "fence_front_end");
+        Tables &t = h.tables;
+        Space s = t.make_space(Mode::Sv39, 3);
+        const uint64_t base = 0x400000;
+        std::vector<uint64_t> page, leaf;
+        for (int k = 0; k < 16; ++k) {
+          page.push_back(base + uint64_t(k) * 0x1000);
+          leaf.push_back(t.map(s, page[k], Size4K, 0x7100 + uint64_t(k), kRw));
+        }
+        set_context(h, ctx_of(s));
+
+        // beat b covers pages 4b to 4b+3, of which the first two are in the TLBs
+        wait_record(
+            h, h.send(make_insn(false, {page[0], page[1], page[4], page[5], page[8], page[9]})));
+        h.lat_min = 1;
+        h.lat_max = 24;
+        h.mem_random_order = true;
+
+        // older gather whose leaf reads are held over the fence
+        h.hold_addrs = {leaf[12], leaf[13], leaf[14], leaf[15]};
+        auto *older = h.send(
+            make_insn(false, {page[12] + 0x20, page[13] + 0x20, page[14] + 0x20, page[15] + 0x20}));
+        h.run_until([&] { return h.outstanding() >= 4; }, 500);
+        if (h.outstanding() < 4) h.fail(run + ": older walks not in flight");
+
+        for (int k : {0, 2, 5, 7, 8, 10, 13}) t.map(s, page[k], Size4K, 0x7200 + uint64_t(k), kRw);
+
+        // three beats, as one instruction or as three
+        std::vector<Insn> sent(split ? 3 : 1);
+        for (unsigned lane = 0; lane < 24; ++lane) {
+          Insn &in = sent[split ? lane / 8 : 0];
+          in.size = 3;
+          unsigned idx = split ? lane % 8 : lane;
+          in.elems.push_back({idx, page[(lane / 8) * 4 + (lane % 8) / 2] + 0x40 + 8 * (lane % 8)});
+        }
+        uint64_t va = form == 2 ? page[0] + 0x123 : page[8] + 0x456;
+        Fence f = fence_form(form, va, 3);
+
+        std::vector<const Insn *> beats;
+        uint64_t start = h.cycle + 1;
+        uint64_t fence_cycle = start + 2 + uint64_t(offset);
+        uint64_t acks = h.fences_done;
+        auto send_beats = [&] {
+          for (const Insn &in : sent) beats.push_back(h.send(in));
+        };
+        auto send_fence = [&] { h.fence(f); };
+        run_schedule(h, {{start, send_beats}, {fence_cycle, send_fence}});
+        h.run_until([&] { return h.fences_done > acks; }, 400);
+        if (h.fences_done == acks) h.fail(run + ": fence not acknowledged within 400 cycles");
+        h.hold_addrs.clear();
+        if (beats.empty()) {
+          pass = finish(h, run) && pass;
+          continue;
+        }
+        for (const Insn *i : beats) wait_record(h, i);
+        wait_record(h, older);
+
+        // the timing this run is for
+        if (h.fence_accept_cycle != fence_cycle)
+          h.fail(run + ": fence accepted in cycle " + std::to_string(h.fence_accept_cycle) +
+                 ", planned " + std::to_string(fence_cycle));
+        for (unsigned b = 0; b < 3; ++b) {
+          uint64_t at = split ? accepted_in(h, beats[b], 0) : accepted_in(h, beats[0], b * 8);
+          bool after_ack = at != UINT64_MAX && at > h.fence_ack_cycle;
+          bool planned = start + b <= fence_cycle ? at == start + b : after_ack;
+          if (!planned)
+            h.fail(run + ": beat " + std::to_string(b) + " accepted in cycle " +
+                   std::to_string(at));
+        }
+        expect_predicted(h, older, ctx_of(s), false, run + ", older gather");
+        for (const Insn *i : beats)
+          expect_predicted(h, i, ctx_of(s), false, run + ", beats around the fence");
+
+        std::vector<uint64_t> all;
+        for (uint64_t p : page) all.push_back(p + 0x88);
+        Insn late = make_insn(false, all);
+        late.per_beat = 4;
+        auto *after = h.send(late);
+        wait_record(h, after);
+        expect_predicted(h, after, ctx_of(s), form < 2, run + ", gather after the ack");
+        pass = finish(h, run) && pass;
+      }
+    }
+  }
+  return pass;
+}
+
+// context write in the cycles around a first beat
+
+bool context_first_beat(uint64_t seed) {
+  bool pass = true;
+  for (int offset = -3; offset <= 2; ++offset) {
+    std::string run = "context_first_beat offset " + std::to_string(offset);
+    Harness h(seed + uint64_t(offset + 3), TB_HW_AD, "context_first_beat");
+    Tables &t = h.tables;
+    Space a = t.make_space(Mode::Sv39, 1);
+    Space b = t.make_space(Mode::Sv39, 2);
+    const uint64_t base = 0x500000;
+    std::vector<uint64_t> page;
+    for (int k = 0; k < 9; ++k) {
+      page.push_back(base + uint64_t(k) * 0x1000);
+      t.map(a, page[k], Size4K, 0x7400 + uint64_t(k), kRw);
+      t.map(b, page[k], Size4K, 0x7500 + uint64_t(k), kRw);
+    }
+    Context old_ctx = ctx_of(a), new_ctx = ctx_of(b);
+
+    // both address spaces hold entries in the TLBs
+    set_context(h, new_ctx);
+    wait_record(h, h.send(make_insn(false, {page[4], page[5], page[6], page[7]})));
+    set_context(h, old_ctx);
+    wait_record(h, h.send(make_insn(false, {page[0], page[1], page[2], page[3]})));
+    h.lat_min = 1;
+    h.lat_max = 24;
+    h.mem_random_order = true;
+
+    // an older gather keeps the old generation busy
+    h.hold_addrs = {t.pte_addr(a, page[8], 0)};
+    auto *older = h.send(make_insn(false, {page[8] + 0x30}));
+    h.run_until([&] { return h.outstanding() > 0; }, 500);
+
+    // two beats of one gather, then three beats of one scatter
+    Insn gather, scatter;
+    gather.size = scatter.size = 3;
+    scatter.store = true;
+    for (unsigned lane = 0; lane < 16; ++lane)
+      gather.elems.push_back({lane, page[(lane / 8) * 4 + (lane % 8) / 2] + 8 * lane});
+    const int scatter_pages[3][4] = {{0, 1, 4, 5}, {2, 3, 6, 7}, {0, 3, 5, 6}};
+    for (unsigned lane = 0; lane < 24; ++lane)
+      scatter.elems.push_back(
+          {lane, page[scatter_pages[lane / 8][(lane % 8) / 2]] + 0x200 + 8 * lane});
+
+    const Insn *first = nullptr, *second = nullptr;
+    uint64_t start = h.cycle + 4;
+    uint64_t ctx_cycle = start + 2 + uint64_t(offset);
+    uint64_t writes = h.ctx_writes;
+    auto send_beats = [&] {
+      first = h.send(gather);
+      second = h.send(scatter);
+    };
+    auto send_context = [&] { h.context(new_ctx); };
+    run_schedule(h, {{start, send_beats}, {ctx_cycle, send_context}});
+    h.run_until([&] { return h.ctx_writes > writes; }, 50);
+    if (!first || !second) {
+      pass = finish(h, run) && pass;
+      continue;
+    }
+
+    h.hold_addrs.clear();
+    wait_record(h, second);
+    wait_record(h, older);
+
+    // the timing this run is for
+    if (h.ctx_writes == writes || h.ctx_accept_cycle != ctx_cycle)
+      h.fail(run + ": context write accepted in cycle " + std::to_string(h.ctx_accept_cycle) +
+             ", planned " + std::to_string(ctx_cycle));
+    if (first->first_cycle != start || second->first_cycle != start + 2)
+      h.fail(run + ": first beats in cycles " + std::to_string(first->first_cycle) + " and " +
+             std::to_string(second->first_cycle) + ", planned " + std::to_string(start) + " and " +
+             std::to_string(start + 2));
+
+    expect_predicted(h, older, old_ctx, true, run + ", older gather");
+
+    // a first beat binds to the new generation only after the write's own cycle
+    for (const Insn *i : {first, second}) {
+      bool bound_new = i->first_cycle > h.ctx_accept_cycle;
+      const Context &want = bound_new ? new_ctx : old_ctx;
+      std::string what = run + (i == first ? ", gather" : ", scatter") + " bound to asid " +
+                         std::to_string(want.asid);
+      const Model::Instance *in = instance_of(h, i);
+      if (in && (in->ctx.asid != want.asid || in->ctx.root != want.root))
+        h.fail(what + ": the model bound it to asid " + std::to_string(in->ctx.asid));
+      expect_predicted(h, i, want, true, what);
+    }
+
+    auto *late = h.send(make_insn(false, {page[0] + 0x18, page[4] + 0x18, page[8] + 0x18}));
+    wait_record(h, late);
+    expect_predicted(h, late, new_ctx, true, run + ", gather after the write");
+    pass = finish(h, run) && pass;
+  }
+  return pass;
+}
+
+}  // namespace
+
+Register r_ffe("fence_front_end", "fence accepted while beats sit in E0, E1 and E2, every form",
+               fence_front_end);
+Register r_cfb("context_first_beat", "context write in the cycles around a first beat",
+               context_first_beat);
+
+}  // namespace tb
