@@ -15,6 +15,7 @@ mkdir -p "$logs"
     echo "cvt_tb_noad $t 1"
   done
   for seed in $(seq 31 42); do echo "cvt_tb_noad random $seed"; done
+  echo "cvt_tb_asid8 asid_width_ports 1"
   for f in dv/tests/cases/*.case build/spike/cases/*.case; do
     [ -f "$f" ] && echo "cvt_tb --replay $f"
   done

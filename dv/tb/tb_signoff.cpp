@@ -257,11 +257,99 @@ bool context_first_beat(uint64_t seed) {
   return pass;
 }
 
+// asid bits above the configured width at the context and fence ports
+
+bool asid_width_ports(uint64_t seed) {
+  Harness h(seed, TB_HW_AD, "asid_width_ports");
+  Tables &t = h.tables;
+  Space s = t.make_space(Mode::Sv39, 0x1234);
+  const uint64_t base = 0x600000, global = 0x640000;
+  std::vector<uint64_t> page;
+  for (int k = 0; k < 4; ++k) {
+    page.push_back(base + uint64_t(k) * 0x1000);
+    t.map(s, page[k], Size4K, 0x7600 + uint64_t(k), kRw);
+  }
+  t.map(s, global, Size4K, 0x7610, kRw | kPteG);
+
+  // one address space under two asid values that agree in the low bits
+  Context high = ctx_of(s);
+  Context low = high;
+  low.asid = 0x0034;
+  auto same = [&](uint16_t x, uint16_t y) {
+    return h.model->port_asid(x) == h.model->port_asid(y);
+  };
+  std::printf("asid width %u: 0x1234 and 0x0034 %s\n", h.model->options().asid_width,
+              same(high.asid, low.asid) ? "name one address space" : "are distinct");
+
+  Context cur;
+  auto walks = [&](const std::vector<uint64_t> &vas, bool expect_walk, const std::string &what) {
+    uint64_t before = h.mem_reads + h.mem_cas;
+    auto *i = h.send(make_insn(false, vas));
+    wait_record(h, i);
+    expect_predicted(h, i, cur, false, what);
+    uint64_t n = h.mem_reads + h.mem_cas - before;
+    if ((n != 0) != expect_walk)
+      h.fail(what + ": " + std::to_string(n) + " memory requests, expected " +
+             (expect_walk ? "a walk" : "none"));
+  };
+  auto use = [&](const Context &c) {
+    set_context(h, c);
+    cur = c;
+  };
+  auto offset = [&](uint64_t off) {
+    std::vector<uint64_t> v;
+    for (uint64_t p : page) v.push_back(p + off);
+    return v;
+  };
+
+  use(high);
+  walks(offset(0x10), true, "first gather under 0x1234");
+  walks({global + 0x10}, true, "first gather of the global page");
+  use(low);
+  walks(offset(0x18), !same(high.asid, low.asid), "gather under 0x0034 after 0x1234");
+  walks({global + 0x18}, false, "global page under 0x0034");
+
+  // asid fence 0xab34, with page 0 moved
+  t.map(s, page[0], Size4K, 0x7700, kRw);
+  Fence f = fence_form(1, 0, 0xab34);
+  do_fence(h, f);
+  walks(offset(0x20), same(f.asid, low.asid), "gather under 0x0034 after fence x0, 0xab34");
+  walks({global + 0x20}, false, "global page after fence x0, 0xab34");
+  use(high);
+  walks(offset(0x28), false, "gather under 0x1234 after the fence");
+
+  // va and asid fence 0x5634 on page 1, with page 1 moved
+  t.map(s, page[1], Size4K, 0x7701, kRw);
+  f = fence_form(3, page[1] + 0x800, 0x5634);
+  do_fence(h, f);
+  walks({page[1] + 0x30}, same(f.asid, high.asid), "page 1 after fence va, 0x5634");
+  walks({page[0] + 0x30, page[2] + 0x30, page[3] + 0x30}, false,
+        "other pages after fence va, 0x5634");
+
+  // low bits differ, nothing is covered
+  f = fence_form(1, 0, 0x1235);
+  do_fence(h, f);
+  walks(offset(0x38), same(f.asid, high.asid), "gather after fence x0, 0x1235");
+
+  // the other alias while 0x0034 is current, then the exact value
+  use(low);
+  t.map(s, page[2], Size4K, 0x7702, kRw);
+  f = fence_form(1, 0, 0x1234);
+  do_fence(h, f);
+  walks(offset(0x40), same(f.asid, low.asid), "gather under 0x0034 after fence x0, 0x1234");
+  f = fence_form(1, 0, 0x0034);
+  do_fence(h, f);
+  walks(offset(0x48), true, "gather under 0x0034 after fence x0, 0x0034");
+  return finish(h, "asid_width_ports");
+}
+
 }  // namespace
 
 Register r_ffe("fence_front_end", "fence accepted while beats sit in E0, E1 and E2, every form",
                fence_front_end);
 Register r_cfb("context_first_beat", "context write in the cycles around a first beat",
                context_first_beat);
+Register r_awp("asid_width_ports", "asid bits above the configured width at the ports",
+               asid_width_ports);
 
 }  // namespace tb
