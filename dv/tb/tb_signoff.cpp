@@ -8,6 +8,8 @@ using namespace cvtm;
 
 namespace {
 
+const uint64_t kClean = kPteV | kPteR | kPteW | kPteA;
+
 const Model::Instance *instance_of(const Harness &h, const Insn *i) {
   return i->model_id ? h.model->instance(i->model_id) : nullptr;
 }
@@ -343,6 +345,85 @@ bool asid_width_ports(uint64_t seed) {
   return finish(h, "asid_width_ports");
 }
 
+// a store that walked to a clean page, evicted from the vector TLB after its D update
+
+bool store_walk_count_cold(uint64_t seed) {
+  bool pass = true;
+  for (int variant = 0; variant < 2; ++variant) {
+    std::string run = variant ? "store_walk_count_cold, store behind an older gather"
+                              : "store_walk_count_cold, store above a waiting lane";
+    Harness h(seed + uint64_t(variant), TB_HW_AD, "store_walk_count_cold");
+    Tables &t = h.tables;
+    Space s = t.make_space(Mode::Sv39, 1);
+    Context ctx = ctx_of(s);
+
+    // the clean page sits in shared TLB set 0x00, the held page in 0x80 and the evicting
+    // pages in 0x10 to 0x57. Fills take invalid vector TLB entries before the pseudo-LRU
+    // victim, so the empty entries and then 32 more must be filled.
+    const uint64_t clean = 0x100000, held = 0x180000;
+    uint64_t clean_leaf = t.map(s, clean, Size4K, 0x7800, kClean);
+    uint64_t held_leaf = t.map(s, held, Size4K, 0x7810, kRw);
+    std::vector<uint64_t> others;
+    for (int k = 0; k < 72; ++k) {
+      uint64_t va = 0x310000 + uint64_t(k) * 0x1000;
+      t.map(s, va, Size4K, 0x7900 + uint64_t(k), kRw);
+      others.push_back(va + 0x8);
+    }
+    set_context(h, ctx);
+
+    auto latency = [&](const Insn *i) {
+      const Model::Instance *in = instance_of(h, i);
+      return in && in->closed ? in->record_cycle - in->first_cycle : 0;
+    };
+    auto requests = [&] { return h.mem_reads + h.mem_cas; };
+
+    // the store's walk returns D clear without a grant, then walks again to set D
+    h.hold_addrs = {held_leaf};
+    const Insn *first;
+    if (variant == 0) {
+      first = h.send(make_insn(true, {held + 0x10, clean + 0x10}));
+    } else {
+      h.send(make_insn(false, {held + 0x10}));
+      first = h.send(make_insn(true, {clean + 0x10}));
+    }
+    h.run(150);
+    h.hold_addrs.clear();
+    wait_record(h, first);
+    expect_predicted(h, first, ctx, true, run);
+    expect_bits(h, clean_leaf, kPteD, true, run);
+
+    uint64_t before = requests();
+    auto *resident = h.send(make_insn(true, {clean + 0x20}));
+    wait_record(h, resident);
+    expect_predicted(h, resident, ctx, true, run + ", store while resident");
+    if (requests() != before) h.fail(run + ": store while resident walked");
+
+    auto *evict = h.send(make_insn(false, others));
+    wait_record(h, evict);
+    expect_predicted(h, evict, ctx, true, run + ", evicting gather");
+
+    before = requests();
+    auto *next = h.send(make_insn(true, {clean + 0x28}));
+    wait_record(h, next);
+    expect_predicted(h, next, ctx, true, run + ", store after the eviction");
+    uint64_t walked = requests() - before;
+    std::printf(
+        "%s: store while resident %llu cycles, after the eviction %llu cycles and %llu "
+        "memory requests\n",
+        run.c_str(), (unsigned long long)latency(resident), (unsigned long long)latency(next),
+        (unsigned long long)walked);
+    if (walked)
+      h.fail(run + ": store after the eviction walked again (" + std::to_string(walked) +
+             " memory requests)");
+    else if (latency(next) <= latency(resident))
+      h.fail(run +
+             ": store after the eviction was no slower than a vector TLB hit, so the page "
+             "was not shown to be evicted");
+    pass = finish(h, run) && pass;
+  }
+  return pass;
+}
+
 }  // namespace
 
 Register r_ffe("fence_front_end", "fence accepted while beats sit in E0, E1 and E2, every form",
@@ -351,5 +432,10 @@ Register r_cfb("context_first_beat", "context write in the cycles around a first
                context_first_beat);
 Register r_awp("asid_width_ports", "asid bits above the configured width at the ports",
                asid_width_ports);
+#if TB_HW_AD
+Register r_swcc("store_walk_count_cold",
+                "no walk for a store after a walked D update and an eviction",
+                store_walk_count_cold);
+#endif
 
 }  // namespace tb
