@@ -283,20 +283,26 @@ bool asid_width_ports(uint64_t seed) {
   std::printf("asid width %u: 0x1234 and 0x0034 %s\n", h.model->options().asid_width,
               same(high.asid, low.asid) ? "name one address space" : "are distinct");
 
+  // the steps build on each other, so the first failure ends the sequence
   Context cur;
   auto walks = [&](const std::vector<uint64_t> &vas, bool expect_walk, const std::string &what) {
+    if (h.failed()) return;
     uint64_t before = h.mem_reads + h.mem_cas;
     auto *i = h.send(make_insn(false, vas));
     wait_record(h, i);
-    expect_predicted(h, i, cur, false, what);
+    if (h.record(i)) expect_predicted(h, i, cur, false, what);
     uint64_t n = h.mem_reads + h.mem_cas - before;
     if ((n != 0) != expect_walk)
       h.fail(what + ": " + std::to_string(n) + " memory requests, expected " +
              (expect_walk ? "a walk" : "none"));
   };
   auto use = [&](const Context &c) {
+    if (h.failed()) return;
     set_context(h, c);
     cur = c;
+  };
+  auto fence = [&](const Fence &f) {
+    if (!h.failed()) do_fence(h, f);
   };
   auto offset = [&](uint64_t off) {
     std::vector<uint64_t> v;
@@ -314,7 +320,7 @@ bool asid_width_ports(uint64_t seed) {
   // asid fence 0xab34, with page 0 moved
   t.map(s, page[0], Size4K, 0x7700, kRw);
   Fence f = fence_form(1, 0, 0xab34);
-  do_fence(h, f);
+  fence(f);
   walks(offset(0x20), same(f.asid, low.asid), "gather under 0x0034 after fence x0, 0xab34");
   walks({global + 0x20}, false, "global page after fence x0, 0xab34");
   use(high);
@@ -323,24 +329,24 @@ bool asid_width_ports(uint64_t seed) {
   // va and asid fence 0x5634 on page 1, with page 1 moved
   t.map(s, page[1], Size4K, 0x7701, kRw);
   f = fence_form(3, page[1] + 0x800, 0x5634);
-  do_fence(h, f);
+  fence(f);
   walks({page[1] + 0x30}, same(f.asid, high.asid), "page 1 after fence va, 0x5634");
   walks({page[0] + 0x30, page[2] + 0x30, page[3] + 0x30}, false,
         "other pages after fence va, 0x5634");
 
   // low bits differ, nothing is covered
   f = fence_form(1, 0, 0x1235);
-  do_fence(h, f);
+  fence(f);
   walks(offset(0x38), same(f.asid, high.asid), "gather after fence x0, 0x1235");
 
   // the other alias while 0x0034 is current, then the exact value
   use(low);
   t.map(s, page[2], Size4K, 0x7702, kRw);
   f = fence_form(1, 0, 0x1234);
-  do_fence(h, f);
+  fence(f);
   walks(offset(0x40), same(f.asid, low.asid), "gather under 0x0034 after fence x0, 0x1234");
   f = fence_form(1, 0, 0x0034);
-  do_fence(h, f);
+  fence(f);
   walks(offset(0x48), true, "gather under 0x0034 after fence x0, 0x0034");
   return finish(h, "asid_width_ports");
 }
