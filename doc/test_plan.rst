@@ -27,10 +27,11 @@ Testbenches
      - runs
    * - top level
      - ``cvt_top``
-     - default, no hardware A/D update
+     - default, no hardware A/D update, eight-bit ASID
      - directed tests on seed 1, ``random`` on seeds 0 to 11,
        ``random_long`` on seeds 21 to 23, five directed tests and ``random``
-       on seeds 31 to 34 without hardware A/D update, every case file
+       on seeds 31 to 34 without hardware A/D update, ``asid_width_ports``
+       with an eight-bit ASID, every case file
    * - fault unit
      - ``cvt_fault_unit``
      - default, no hardware A/D update
@@ -196,6 +197,17 @@ Contexts and fences
      - ``fence_forms``, ``fence_bound``
      - ``cov_fence_all``, ``cov_fence_asid``, ``cov_fence_va``,
        ``cov_fence_va_asid``
+   * - fence accepted while beats sit in E0, E1 and E2, and one cycle
+       earlier or later, in every form
+     - ``fence_front_end``
+     - ``cov_fence_all``, ``cov_fence_asid``, ``cov_fence_va``,
+       ``cov_fence_va_asid``
+   * - context write in the cycle of a first beat and in the cycles around it
+     - ``context_first_beat``
+     - ``cov_switch_busy``
+   * - ASID bits above the configured width at the context and fence ports
+     - ``asid_width_ports``
+     - ``cov_fence_asid``, ``cov_fence_va_asid``
    * - fence while misses are pending
      - ``fence_sweep``, ``random``
      - ``cov_fence_pending_miss``, ``cov_kill``
@@ -276,7 +288,7 @@ The findings are those of the design review, first and second review.
      - fault unit test
      - ``fault_unit: bare at alloc+2``
    * - first review 12, store after its D update walks no more
-     - ``store_walk_count``, shared TLB unit test
+     - ``store_walk_count``, ``store_walk_count_cold``, shared TLB unit test
      - ``cov_stlb_fill_kept_way``, ``miss_tracker: stlb fill into kept way``
    * - second review 1, generation reuse with a leftover walk
      - ``review_gen_reuse``
