@@ -144,7 +144,14 @@ are the project's own budget, because the requirements give none.
 - A walk that returns a D-clear translation fills the shared TLB without
   keeping the way, so the fill after the granted walk that sets D can land in
   another way. The stale copy then costs one more walk for the next store to
-  that page. Nothing wrong is returned.
+  that page. Nothing wrong is returned. The top-level test
+  `store_walk_count_cold` fails on it.
+- ASID bits above the configured width are not yet ignored at the context
+  and fence ports. On a build with an eight-bit ASID, an ASID fence that
+  agrees with the address space only in the low eight bits can leave its
+  non-global translations in use, and a translation from before the fence is
+  then returned after the acknowledge. The top-level test `asid_width_ports`
+  fails on it. Every shipped build has a 16-bit ASID.
 - Two limitations follow from the requirements. A beat that touches more than
   four 4 KiB frames of one superpage takes two cycles (3.976 elements a cycle
   for eight frames of a 2 MiB page), and single-beat instructions are held to
