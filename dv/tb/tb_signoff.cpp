@@ -261,8 +261,8 @@ bool context_first_beat(uint64_t seed) {
 
 // asid bits above the configured width at the context and fence ports
 
-bool asid_width_ports(uint64_t seed) {
-  Harness h(seed, TB_HW_AD, "asid_width_ports");
+bool asid_aliases(uint64_t seed) {
+  Harness h(seed, TB_HW_AD, "asid_width_ports, aliases");
   Tables &t = h.tables;
   Space s = t.make_space(Mode::Sv39, 0x1234);
   const uint64_t base = 0x600000, global = 0x640000;
@@ -348,7 +348,54 @@ bool asid_width_ports(uint64_t seed) {
   f = fence_form(1, 0, 0x0034);
   fence(f);
   walks(offset(0x48), true, "gather under 0x0034 after fence x0, 0x0034");
-  return finish(h, "asid_width_ports");
+  return finish(h, "asid_width_ports, aliases");
+}
+
+// two roots under asid values that agree in the low bits, so the older generation must
+// match nothing when they name one asid
+bool asid_two_roots(uint64_t seed) {
+  Harness h(seed, TB_HW_AD, "asid_width_ports, two roots");
+  Tables &t = h.tables;
+  Space high = t.make_space(Mode::Sv39, 0x1234);
+  Space low = t.make_space(Mode::Sv39, 0x0034);
+  const uint64_t q = 0x700000, other = 0x710000;
+  uint64_t held = t.map(high, q, Size4K, 0x7a00, kRw);
+  t.map(low, q, Size4K, 0x7b00, kRw);
+  std::printf("asid width %u: 0x1234 and 0x0034 %s\n", h.model->options().asid_width,
+              h.model->port_asid(high.asid) == h.model->port_asid(low.asid)
+                  ? "are one asid with two roots"
+                  : "are distinct");
+
+  // the older gather's walk waits on its leaf while the new context fills the same page,
+  // after the fence that software owes a reused asid
+  set_context(h, ctx_of(high));
+  h.hold_addrs = {held};
+  auto *older = h.send(make_insn(false, {q + 0x10}));
+  h.run(100);
+  set_context(h, ctx_of(low), 50);
+  do_fence(h, Fence());
+  h.run(100);
+  uint64_t reads = h.mem_reads;
+  auto *younger = h.send(make_insn(false, {q + 0x20}));
+  h.run(200);
+  if (h.mem_reads - reads < 3) h.fail("younger gather did not walk its three levels");
+
+  // a fence on another page restarts the older walk and leaves the new fill in place
+  do_fence(h, fence_form(2, other, 0));
+  h.hold_addrs.clear();
+  wait_record(h, younger);
+  expect_predicted(h, older, ctx_of(high), true, "older gather restarted after the fill");
+  expect_predicted(h, younger, ctx_of(low), true, "gather under the new root");
+  auto *late = h.send(make_insn(false, {q + 0x30}));
+  wait_record(h, late);
+  expect_predicted(h, late, ctx_of(low), true, "gather under the new root after the fence");
+  return finish(h, "asid_width_ports, two roots");
+}
+
+bool asid_width_ports(uint64_t seed) {
+  bool aliases = asid_aliases(seed);
+  bool two_roots = asid_two_roots(seed + 1);
+  return aliases && two_roots;
 }
 
 // a store that walked to a clean page, evicted from the vector TLB after its D update
