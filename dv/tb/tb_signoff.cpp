@@ -168,8 +168,12 @@ bool fence_front_end(uint64_t seed) {
 
 bool context_first_beat(uint64_t seed) {
   bool pass = true;
-  for (int offset = -3; offset <= 2; ++offset) {
-    std::string run = "context_first_beat offset " + std::to_string(offset);
+  // offsets -3 to 2 place the write around the first beats, and the last run holds the
+  // first beat at the port behind a fence while the write lands
+  for (int offset = -3; offset <= 3; ++offset) {
+    bool held_by_fence = offset == 3;
+    std::string run = held_by_fence ? "context_first_beat, beat held by a fence"
+                                    : "context_first_beat offset " + std::to_string(offset);
     Harness h(seed + uint64_t(offset + 3), TB_HW_AD, "context_first_beat");
     Tables &t = h.tables;
     Space a = t.make_space(Mode::Sv39, 1);
@@ -210,14 +214,18 @@ bool context_first_beat(uint64_t seed) {
 
     const Insn *first = nullptr, *second = nullptr;
     uint64_t start = h.cycle + 4;
-    uint64_t ctx_cycle = start + 2 + uint64_t(offset);
+    uint64_t ctx_cycle = held_by_fence ? start + 1 : start + 2 + uint64_t(offset);
     uint64_t writes = h.ctx_writes;
     auto send_beats = [&] {
       first = h.send(gather);
       second = h.send(scatter);
     };
     auto send_context = [&] { h.context(new_ctx); };
-    run_schedule(h, {{start, send_beats}, {ctx_cycle, send_context}});
+    auto send_fence = [&] { h.fence(fence_form(2, 0x5f0000, 0)); };
+    if (held_by_fence)
+      run_schedule(h, {{start - 1, send_fence}, {start, send_beats}, {ctx_cycle, send_context}});
+    else
+      run_schedule(h, {{start, send_beats}, {ctx_cycle, send_context}});
     h.run_until([&] { return h.ctx_writes > writes; }, 50);
     if (!first || !second) {
       pass = finish(h, run) && pass;
@@ -232,10 +240,17 @@ bool context_first_beat(uint64_t seed) {
     if (h.ctx_writes == writes || h.ctx_accept_cycle != ctx_cycle)
       h.fail(run + ": context write accepted in cycle " + std::to_string(h.ctx_accept_cycle) +
              ", planned " + std::to_string(ctx_cycle));
-    if (first->first_cycle != start || second->first_cycle != start + 2)
+    if (held_by_fence) {
+      if (h.fence_accept_cycle != start - 1 || first->first_cycle <= h.fence_ack_cycle)
+        h.fail(run + ": fence accepted in cycle " + std::to_string(h.fence_accept_cycle) +
+               " and first beat in cycle " + std::to_string(first->first_cycle) +
+               ", planned a fence in cycle " + std::to_string(start - 1) +
+               " and the beat after its acknowledge");
+    } else if (first->first_cycle != start || second->first_cycle != start + 2) {
       h.fail(run + ": first beats in cycles " + std::to_string(first->first_cycle) + " and " +
              std::to_string(second->first_cycle) + ", planned " + std::to_string(start) + " and " +
              std::to_string(start + 2));
+    }
 
     expect_predicted(h, older, old_ctx, true, run + ", older gather");
 
