@@ -202,10 +202,12 @@ Contexts and fences
      - ``fence_front_end``
      - ``cov_fence_all``, ``cov_fence_asid``, ``cov_fence_va``,
        ``cov_fence_va_asid``
-   * - context write in the cycle of a first beat and in the cycles around it
+   * - context write in the cycle of a first beat, in the cycles around it, and
+       while the first beat waits at the port behind a fence
      - ``context_first_beat``
      - ``cov_switch_busy``
-   * - ASID bits above the configured width at the context and fence ports
+   * - ASID bits above the configured width at the context and fence ports,
+       and two roots under ASIDs that agree below the width
      - ``asid_width_ports``
      - ``cov_fence_asid``, ``cov_fence_va_asid``
    * - fence while misses are pending
