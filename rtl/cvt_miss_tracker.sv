@@ -402,7 +402,6 @@ module cvt_miss_tracker
   always_comb begin
     valid_d     = valid_q;
     state_d     = state_q;
-    key_d       = key_q;
     store_d     = store_q | merge_store;
     way_valid_d = way_valid_q;
 
@@ -410,7 +409,6 @@ module cvt_miss_tracker
       if (alloc_hit[e]) begin
         valid_d[e]     = 1'b1;
         state_d[e]     = StLookupPend;
-        key_d[e]       = alloc_key[e];
         store_d[e]     = alloc_store[e];
         way_valid_d[e] = 1'b0;
       end else if (released[e] || wait_free[e]) begin
@@ -458,6 +456,13 @@ module cvt_miss_tracker
           default: ;
         endcase
       end
+    end
+  end
+
+  // keys of free entries are never compared, so the key register skips the allocation select
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      key_d[e] = valid_q[e] ? key_q[e] : alloc_key[e];
     end
   end
 
