@@ -448,9 +448,11 @@ module cvt_miss_tracker
               end
             end
           end
+          // A granted entry looks up the shared TLB again before it walks. Its own D-clear
+          // fill has landed by then, so the store lookup returns that way for the next fill.
           StWaitHead: begin
             if (grant_hit[e]) begin
-              state_d[e] = StWalkPend;
+              state_d[e] = StLookupPend;
             end
           end
           default: ;
@@ -616,6 +618,10 @@ module cvt_miss_tracker
 
     a_alloc_free_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_hit[e] |-> !valid_q[e]);
+
+    a_grant_store :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) grant_hit[e] |-> store_q[e])
+    else $error("miss tracker entry %0d granted without store intent", e);
   end
 
   a_one_resolve :

@@ -677,12 +677,21 @@ module tb_miss_tracker;
     end
     if (o.vtlb_fill_valid) check_fill(o.vtlb_fill.vpn, o.vtlb_fill.asid, o.vtlb_fill.x, "vtlb");
     if (o.stlb_fill_valid) begin
+      page_key_t key;
+      key = {o.stlb_fill.asid, o.stlb_fill.vpn};
       check_fill(o.stlb_fill.vpn, o.stlb_fill.asid, o.stlb_fill.x, "stlb");
-      if (stlb_sweep == 0)
-        stlb_mem[{
-          o.stlb_fill.asid, o.stlb_fill.vpn
-        }] =
-        '{x: o.stlb_fill.x, way: o.stlb_fill.way_valid ? o.stlb_fill.way : way_t'(rnd(4))};
+      if (stlb_sweep == 0) begin
+        // a 4 KiB fill must land on the copy that the shared tlb already holds
+        if (o.stlb_fill.x.psize == PgSize4K && stlb_mem.exists(key) &&
+            !(o.stlb_fill.way_valid && o.stlb_fill.way == stlb_mem[key].way)) begin
+          fail($sformatf("stlb fill of asid %h vpn %h leaves a second copy beside way %0d",
+                         o.stlb_fill.asid, o.stlb_fill.vpn, stlb_mem[key].way));
+        end
+        stlb_mem[key] = '{
+            x: o.stlb_fill.x,
+            way: o.stlb_fill.way_valid ? o.stlb_fill.way : way_t'(rnd(4))
+        };
+      end
     end
 
     // credits exhausted at e2 while the tracker resolves in every cycle up to m
@@ -973,6 +982,61 @@ module tb_miss_tracker;
     quiet(40);
   endtask
 
+  // A store meets a writable D-clear page that the shared TLB does not hold. Its walk without
+  // the grant fills a D-clear copy, and the fill after the granted walk must replace that copy.
+  // In the later variants a load misses first and the store joins its entry or follows it.
+  task automatic directed_dirty_refill();
+    knobs_t knobs;
+    knobs                 = base_knobs("dirty refill", 0);
+    knobs.issue_pct       = 0;
+    knobs.fence_permille  = 0;
+    knobs.switch_permille = 0;
+    knobs.squash_pct      = 0;
+    knobs.grant_pct       = 0;
+    knobs.stlb_ready_pct  = 100;
+    knobs.walk_ready_pct  = 100;
+    knobs.walk_rsp_pct    = 100;
+    knobs.walk_lat_min    = 10;
+    knobs.walk_lat_max    = 10;
+    k                     = knobs;
+    for (int variant = 0; variant < 10; variant++) begin
+      page_t     page;
+      vpn_t      vpn;
+      asid_t     asid;
+      page_key_t key;
+      quiet(40);
+      k.grant_pct = 0;
+      asid        = gen_ctx[cur_gen].asid;
+      vpn         = vpn_t'({asid, 12'hc00}) + vpn_t'(variant);
+      key         = {asid, vpn};
+      page.kind   = ResOk;
+      page.x      = '0;
+      page.x.ppn  = ppn_t'(rnd(32'hffff_ffff));
+      page.x.r    = 1;
+      page.x.w    = 1;
+      page.x.u    = gen_ctx[cur_gen].priv == PrivU;
+      page.x.a    = 1;
+      pages[key]  = page;
+      stlb_mem.delete(key);
+      if (variant == 0) begin
+        force_lookup(vpn, 1);
+      end else begin
+        force_lookup(vpn, 0);
+        repeat (3 * variant - 2) cycle_step(1);
+        force_lookup(vpn, 1);
+      end
+      quiet(60);
+      if (!stlb_mem.exists(key) || stlb_mem[key].x.d)
+        fail($sformatf("dirty refill %0d: no D-clear copy before the grant", variant));
+      k.grant_pct = 100;
+      quiet(60);
+      if (!pages[key].x.d) fail($sformatf("dirty refill %0d: D never set", variant));
+      if (!stlb_mem.exists(key) || !stlb_mem[key].x.d)
+        fail($sformatf("dirty refill %0d: the shared TLB copy kept D clear", variant));
+    end
+    quiet(40);
+  endtask
+
   function automatic knobs_t base_knobs(string name, int cycles);
     knobs_t knobs;
     knobs.name             = name;
@@ -1030,7 +1094,7 @@ module tb_miss_tracker;
       need.push_back("store matched a waiting entry in its free cycle");
       need.push_back("load took the kept translation");
       need.push_back("waiting entry freed");
-      need.push_back("granted entry walks again");
+      need.push_back("granted entry looks up again");
       need.push_back("resolution of loads only, entry waits");
       need.push_back("fence kill in state wait_head");
       need.push_back("shared tlb d-clear store miss");
@@ -1134,6 +1198,7 @@ module tb_miss_tracker;
     mid_reset();
 
     directed_dclear();
+    if (HwAd) directed_dirty_refill();
 
     // walker and shared tlb backpressure
     knobs = base_knobs("backpressure", 3000);

@@ -395,8 +395,8 @@ package trk_model_pkg;
             end
             MWaitHead: begin
               if (in.grant_valid && int'(in.grant_trk) == e) begin
-                nxt[e].state = MWalkPend;
-                hit("granted entry walks again");
+                nxt[e].state = MLookupPend;
+                hit("granted entry looks up again");
               end
             end
             default: ;
