@@ -511,6 +511,39 @@ module tb_stlb;
     end
   endtask
 
+  // A granted store lookup can follow the D-clear fill of its own walk by one cycle. It must
+  // find that copy, and the fill into the returned way must leave one copy in the set.
+  task automatic test_dirty_lookup_after_fill();
+    stlb_rsp_t r;
+    trk_t t;
+    int set = 8'h0c;
+    vpn_t v = vpn_of(32'h340, set);
+
+    fill_one(vpn_of(32'h341, set), 16'h4, make_x(44'hD_1001, PgSize4K, 0, 1));
+    drive_fill(v, 16'h4, make_x(44'hD_1000, PgSize4K, 0, 0));
+    cycle();
+    t = next_trk;
+    drive_lookup(v, 16'h4, 1);
+    cycles(3);
+    r = rsp_seen[t];
+    check(rsp_got[t] && !r.hit && r.way_valid && !r.x.d,
+          "store lookup right after a D-clear fill returns its way");
+
+    fill_one(v, 16'h4, make_x(44'hD_1000, PgSize4K, 0, 1), 1, r.way);
+    refill_count++;
+    lookup(v, 16'h4, 1, r);
+    check(r.hit && r.x.d, "store hits the refilled copy");
+
+    // two more pages fill the set, which only fits if the refilled page holds one way
+    for (int i = 2; i < 4; i++) begin
+      fill_one(vpn_of(32'h340 + i, set), 16'h4, make_x(44'hD_1000 + i, PgSize4K, 0, 1));
+    end
+    for (int i = 0; i < 4; i++) begin
+      lookup(vpn_of(32'h340 + i, set), 16'h4, 0, r);
+      void'(expect_hit(r, 44'hD_1000 + i, "set holds one copy of the refilled page"));
+    end
+  endtask
+
   // replacement against an independent tree model
   task automatic test_replacement();
     stlb_rsp_t r;
@@ -911,6 +944,7 @@ module tb_stlb;
     test_basic();
     test_fill_priority();
     test_dirty_refill();
+    test_dirty_lookup_after_fill();
     test_replacement();
     test_double_match();
     test_superpages();
