@@ -222,10 +222,23 @@ that permits the store sends its entry to waiting for the head, keeping the
 translation. A waiting entry is freed in a cycle where the fault unit
 reports no slot pending on it (``trk_pending_i``, slot state at the start of
 the cycle) and no miss at M matches it. When the grant names it, it goes
-back to walk pending, and the walk sets D if the grant still names the
-entry when its leaf is checked. A shared TLB store lookup that hits a 4 KiB
-entry with D clear reports a miss with its way, and the fill after the walk
-reuses that way.
+back to lookup pending and looks up the shared TLB again as a store. A copy
+with D set resolves it without a walk. Otherwise it walks, and the walk sets
+D if the grant still names the entry when its leaf is checked.
+
+A shared TLB store lookup that hits a 4 KiB entry with D clear reports a miss
+with its way, and the fill after the walk reuses that way. The lookup after
+the grant is there to find the D-clear copy that the entry's own first walk
+filled. That fill is written in the cycle after the resolution, and the grant
+reaches the entry one cycle later at the earliest, so the lookup reads the
+set at least two cycles after the write. Every walk of an entry therefore
+follows a lookup made after the entry's previous fill. A later entry for the
+same page and generation is allocated only after the earlier one has
+resolved and been freed, so its lookup also reads the set after the earlier
+fill. The other generation filled only while it was current, before any
+instruction of the current generation was accepted. A 4 KiB fill therefore
+never adds a second copy of a page that its set already holds. The extra lookup adds three cycles to a granted
+walk and takes one cycle of the array.
 
 Page walker
 -----------

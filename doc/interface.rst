@@ -704,7 +704,9 @@ wait for its grant, while loads to the same page proceed with the D-clear
 translation. A D-clear translation that denies the store answers the store at
 once, and the store fails its release check with cause 15. D-clear
 translations are placed in the TLBs. A store that finds such an entry treats
-it as a miss and walks again.
+it as a miss and walks again. The translation from the walk that sets D
+replaces the D-clear entry in both TLBs, so a later store to the page makes
+no memory request while the shared TLB still holds the page.
 
 When the compare-and-swap finds memory changed (a lost race), the walker
 checks the returned value as if it had just read it. It may then fault,
