@@ -229,16 +229,19 @@ D if the grant still names the entry when its leaf is checked.
 A shared TLB store lookup that hits a 4 KiB entry with D clear reports a miss
 with its way, and the fill after the walk reuses that way. The lookup after
 the grant is there to find the D-clear copy that the entry's own first walk
-filled. That fill is written in the cycle after the resolution, and the grant
-reaches the entry one cycle later at the earliest, so the lookup reads the
-set at least two cycles after the write. Every walk of an entry therefore
-follows a lookup made after the entry's previous fill. A later entry for the
-same page and generation is allocated only after the earlier one has
-resolved and been freed, so its lookup also reads the set after the earlier
-fill. The other generation filled only while it was current, before any
-instruction of the current generation was accepted. A 4 KiB fill therefore
-never adds a second copy of a page that its set already holds. The extra lookup adds three cycles to a granted
-walk and takes one cycle of the array.
+filled. That fill is written in the cycle after the resolution. The grant acts
+on the entry in that cycle at the earliest, so the lookup is issued a cycle
+later and reads the set at least two cycles after the write. Every walk of an
+entry thus follows a lookup made after the entry's previous fill. A later
+entry for the same page and generation is allocated only after the earlier one
+has resolved and been freed, so its lookup also reads the set after the
+earlier fill. The other generation filled only while it was current, before
+any instruction of the current generation was accepted. A 4 KiB fill therefore
+never adds a second copy of a page beside one that its set already holds. Two
+ways can still match one lookup when a global entry and a non-global entry of
+another ASID share a VPN, which needs page tables that map a global page
+differently in one address space, and the lowest way is then taken. The extra
+lookup adds three cycles to a granted walk and takes one cycle of the array.
 
 Page walker
 -----------
