@@ -402,7 +402,6 @@ module cvt_miss_tracker
   always_comb begin
     valid_d     = valid_q;
     state_d     = state_q;
-    key_d       = key_q;
     store_d     = store_q | merge_store;
     way_valid_d = way_valid_q;
 
@@ -410,7 +409,6 @@ module cvt_miss_tracker
       if (alloc_hit[e]) begin
         valid_d[e]     = 1'b1;
         state_d[e]     = StLookupPend;
-        key_d[e]       = alloc_key[e];
         store_d[e]     = alloc_store[e];
         way_valid_d[e] = 1'b0;
       end else if (released[e] || wait_free[e]) begin
@@ -450,14 +448,23 @@ module cvt_miss_tracker
               end
             end
           end
+          // A granted entry looks up the shared TLB again before it walks. Its own D-clear
+          // fill has landed by then, so the store lookup returns that way for the next fill.
           StWaitHead: begin
             if (grant_hit[e]) begin
-              state_d[e] = StWalkPend;
+              state_d[e] = StLookupPend;
             end
           end
           default: ;
         endcase
       end
+    end
+  end
+
+  // keys of free entries are never compared, so the key register skips the allocation select
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      key_d[e] = valid_q[e] ? key_q[e] : alloc_key[e];
     end
   end
 
@@ -611,6 +618,10 @@ module cvt_miss_tracker
 
     a_alloc_free_entry :
     assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_hit[e] |-> !valid_q[e]);
+
+    a_grant_store :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) grant_hit[e] |-> store_q[e])
+    else $error("miss tracker entry %0d granted without store intent", e);
   end
 
   a_one_resolve :
