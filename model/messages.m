@@ -552,7 +552,7 @@ ruleset e: TrkId do
     trk[e].state = TrkWaiting & grant_for(e) & !in_mark()
   ==>
   begin
-    trk[e].state := TrkWalkPending;
+    trk[e].state := TrkLookupPending;
     undefine trk[e].kept;
   end;
 end;

@@ -407,10 +407,10 @@ begin
     end;
   end;
 
-  -- grant restarts a waiting entry
+  -- grant sends a waiting entry back to the shared tlb
   if g < NumTrk & !mark then
     if trk[g].state = TrkWaiting & !was_free[g] then
-      trk[g].state := TrkWalkPending;
+      trk[g].state := TrkLookupPending;
       undefine trk[g].kept;
     end;
   end;
