@@ -268,7 +268,14 @@ Model::Instance *Model::open_by_tag(unsigned tag) {
   return nullptr;
 }
 
+bool Model::legal_context(const Context &ctx) const {
+  bool mode = ctx.mode == Mode::Bare || ctx.mode == Mode::Sv39 ||
+              (ctx.mode == Mode::Sv48 && opt_.sv48);
+  return mode && ctx.priv != Priv(2);
+}
+
 uint64_t Model::beat(const BeatIn &b, uint64_t cycle) {
+  if (undefined_) return 0;
   if (!building_) {
     if (open_by_tag(b.tag)) error("cycle " + std::to_string(cycle) + ": tag reused while open");
     Instance in;
@@ -314,6 +321,16 @@ uint64_t Model::beat(const BeatIn &b, uint64_t cycle) {
 }
 
 void Model::context_write(const Context &ctx, uint64_t cycle) {
+  if (undefined_) return;
+
+  // a protocol violation leaves the block undefined, so nothing is checked until the next reset
+  if (!legal_context(ctx)) {
+    violations.push_back("cycle " + std::to_string(cycle) + ": context " + ctx.str() +
+                         " is a protocol violation in this build");
+    undefined_ = true;
+    return;
+  }
+
   int other = 1 - cur_;
   for (uint64_t id : open_) {
     if (instances_[id].gen == other) {
@@ -327,6 +344,7 @@ void Model::context_write(const Context &ctx, uint64_t cycle) {
 }
 
 void Model::fence_accept(const Fence &f, uint64_t cycle) {
+  if (undefined_) return;
   if (fence_open_) error("cycle " + std::to_string(cycle) + ": fence accepted during a fence");
   FenceEvent e;
   e.fence = f;
@@ -337,6 +355,7 @@ void Model::fence_accept(const Fence &f, uint64_t cycle) {
 }
 
 void Model::fence_ack(uint64_t cycle) {
+  if (undefined_) return;
   if (!fence_open_) {
     error("cycle " + std::to_string(cycle) + ": fence acknowledge with no fence in progress");
     return;
@@ -507,6 +526,7 @@ void Model::note_leaves(const Instance &in, const Element &e, uint64_t upto, boo
 }
 
 void Model::result(const ResultGroup &g, uint64_t cycle) {
+  if (undefined_) return;
   unsigned valid = 0;
   for (int i = 0; i < 8; ++i)
     if (g.lane[i].valid) valid |= 1u << i;
@@ -565,6 +585,7 @@ void Model::result(const ResultGroup &g, uint64_t cycle) {
 }
 
 void Model::fault(const FaultRecord &r, uint64_t cycle) {
+  if (undefined_) return;
   std::string where = "cycle " + std::to_string(cycle) + " record " + r.str();
   if (open_.empty()) {
     error(where + ": no instruction open");
@@ -665,6 +686,7 @@ void Model::fault(const FaultRecord &r, uint64_t cycle) {
 
 void Model::block_cas(uint64_t addr, uint64_t cmp, uint64_t swap, bool success,
                       uint64_t cycle) {
+  if (undefined_) return;
   std::string where = "cycle " + std::to_string(cycle) + " compare-and-swap at " + hex(addr);
   if (!opt_.hw_ad) {
     error(where + ": the block wrote memory without hardware A/D update");
@@ -694,9 +716,11 @@ void Model::reset(uint64_t cycle) {
   cur_ = 0;
   if (fence_open_) fences_.pop_back();
   fence_open_ = false;
+  undefined_ = false;
 }
 
 void Model::finish() {
+  if (undefined_) error("end of run: a protocol violation was never followed by a reset");
   if (!open_.empty())
     error("end of run: " + std::to_string(open_.size()) + " instructions still open");
   if (fence_open_) error("end of run: fence never acknowledged");

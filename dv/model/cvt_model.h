@@ -234,6 +234,8 @@ class Model {
 
   const Options &options() const { return opt_; }
   const Context &current_context() const { return gen_[cur_]; }
+  bool legal_context(const Context &ctx) const;
+  bool undefined() const { return undefined_; }
 
   // port events in cycle order, a beat before a context write or fence of its cycle
   uint64_t beat(const BeatIn &b, uint64_t cycle);
@@ -259,6 +261,7 @@ class Model {
   uint64_t ptes_checked() const { return ptes_checked_; }
 
   std::vector<std::string> errors;
+  std::vector<std::string> violations;
   void error(const std::string &msg);
 
  private:
@@ -284,6 +287,7 @@ class Model {
   int cur_ = 0;
   std::vector<FenceEvent> fences_;
   bool fence_open_ = false;
+  bool undefined_ = false;
 
   uint64_t next_id_ = 1;
   std::map<uint64_t, Instance> instances_;
