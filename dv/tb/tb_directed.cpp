@@ -385,9 +385,11 @@ bool perm_faults(uint64_t seed) {
         break;
       }
     }
-    PermCase pc{c.name, Priv::S, false, false, 0, c.store, c.cause, c.cause};
+    unsigned cause = c.cause;
+    if (c.kind == 6 && !h.model->options().napot) cause = c.store ? 15 : 13;
+    PermCase pc{c.name, Priv::S, false, false, 0, c.store, cause, cause};
     run_case(h, s, pc, va, leaf, cur);
-    if (c.cause == 0) {
+    if (cause == 0) {
       auto *probe = one(h, make_insn(false, {va}));
       const cvtm::ResultLane *l = h.element(probe, 0);
       int want = c.kind == 3 ? Size2M : c.kind == 5 ? Size1G : Size64K;

@@ -113,6 +113,8 @@ Harness::Harness(uint64_t seed, bool hw_ad, const std::string &test_name)
     : rng(seed * 0x9e3779b97f4a7c15ull + 17), tables(mem, 0x80000000ull), name(test_name) {
   cvtm::Options opt;
   opt.hw_ad = hw_ad;
+  opt.sv48 = TB_SV48;
+  opt.napot = TB_NAPOT;
   model = std::make_unique<cvtm::Model>(mem, opt);
   trace_ = std::getenv("CVT_TB_TRACE") != nullptr;
   keep_going_ = std::getenv("CVT_TB_KEEP_GOING") != nullptr;
@@ -153,18 +155,36 @@ void Harness::context(const Context &ctx) { ctx_q_.push_back(ctx); }
 void Harness::fence(const Fence &f) { fence_q_.push_back(f); }
 void Harness::inject_stray_response(unsigned tag) { stray_q_.push_back(tag); }
 
+// the design must flag the write, and only a reset makes it defined again
+bool Harness::illegal_context(const Context &ctx, uint64_t max_cycles) {
+  size_t violations = model->violations.size();
+  uint64_t before = expected_assertions;
+  expect_assertion_ = true;
+  context(ctx);
+  bool caught = run_until([&] { return expected_assertions > before; }, max_cycles);
+  reset();
+  expect_assertion_ = false;
+  model->violations.resize(violations);
+  if (!caught && !failed())
+    fail("context " + ctx.str() + " not caught by an assertion within " +
+         std::to_string(max_cycles) + " cycles");
+  return caught;
+}
+
 void Harness::fail(const std::string &msg) {
   if (errors_.size() < 100) errors_.push_back("cycle " + std::to_string(cycle) + ": " + msg);
 }
 
 bool Harness::failed() const {
   if (keep_going_) return false;
-  return !errors_.empty() || !model->errors.empty();
+  bool violated = !model->violations.empty() && !expect_assertion_;
+  return !errors_.empty() || !model->errors.empty() || violated;
 }
 
 std::vector<std::string> Harness::failures() const {
   std::vector<std::string> v = errors_;
   v.insert(v.end(), model->errors.begin(), model->errors.end());
+  v.insert(v.end(), model->violations.begin(), model->violations.end());
   return v;
 }
 
@@ -393,8 +413,13 @@ void Harness::drive() {
 void Harness::sample_and_commit() {
   Vcvt_tb_top &d = *dut_;
   if (ctxp_->errorCount() != seen_errors_) {
+    int fired = ctxp_->errorCount() - seen_errors_;
     seen_errors_ = ctxp_->errorCount();
-    fail("assertion failed in the design (see the simulator message above)");
+    if (expect_assertion_) {
+      expected_assertions += uint64_t(fired);
+    } else {
+      fail("assertion failed in the design (see the simulator message above)");
+    }
   }
 
   bool elem_ready = d.elem_ready_o, result_valid = d.result_valid_o;

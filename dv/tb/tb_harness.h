@@ -11,6 +11,13 @@
 
 #include "cvt_model.h"
 
+#ifndef TB_SV48
+#define TB_SV48 1
+#endif
+#ifndef TB_NAPOT
+#define TB_NAPOT 1
+#endif
+
 class Vcvt_tb_top;
 class VerilatedContext;
 
@@ -121,6 +128,7 @@ class Harness {
   void context(const Context &ctx);
   void fence(const Fence &f);
   void inject_stray_response(unsigned tag);
+  bool illegal_context(const Context &ctx, uint64_t max_cycles = 2000);
 
   void tick();
   void run(uint64_t cycles);
@@ -142,6 +150,7 @@ class Harness {
   uint64_t mem_races = 0;
   uint64_t fences_done = 0;
   uint64_t last_result_cycle = 0;
+  uint64_t expected_assertions = 0;
   unsigned outstanding() const { return unsigned(out_.size()); }
   unsigned pending_insns() const { return unsigned(insns_q_.size()) + (cur_ ? 1 : 0); }
   bool ctx_pending() const { return !ctx_q_.empty(); }
@@ -200,6 +209,7 @@ class Harness {
   std::deque<unsigned> stray_q_;
 
   bool in_reset_ = true;
+  bool expect_assertion_ = false;
   bool trace_ = false;
   bool keep_going_ = false;
   int seen_errors_ = 0;

@@ -31,7 +31,19 @@ bool random_run(uint64_t seed, unsigned insns, const char *test) {
   h.context(w.random_context());
   unsigned sent = 0;
   uint64_t limit = 400000 + uint64_t(insns) * 2000;
+
+  // without sv48 one sv48 context write lands in mid-traffic, and a reset follows it
+  unsigned illegal_at = h.model->options().sv48 ? insns : unsigned(h.rng.range(insns / 4, insns / 2));
+
   while (sent < insns && !h.failed() && h.cycle < limit) {
+    if (sent >= illegal_at && !h.ctx_pending()) {
+      Context bad = w.random_context();
+      bad.mode = Mode::Sv48;
+      h.illegal_context(bad, 20000);
+      w.space = -1;
+      h.context(w.random_context());
+      illegal_at = insns;
+    }
     if (h.pending_insns() < 2) {
       h.send(w.random_insn());
       ++sent;

@@ -36,11 +36,13 @@ bool noncanonical_bare(uint64_t seed) {
   auto *c = one(h, make_insn(false, {0xffffffbffffffff8ull}));
   expect_record(h, c, Outcome::Trap, 13, 0, 0xffffffbffffffff8ull, "sv39 just below upper half");
 
-  set_context(h, ctx_of(s48));
-  auto *d = one(h, make_insn(false, {0x4000001008ull, 0xffff800000002010ull, 1ull << 48}));
-  expect_record(h, d, Outcome::Trap, 13, 2, 1ull << 48, "sv48 bit 48 set");
-  expect_pa(h, d, 0, 0xd001008, "sv48 above the sv39 range");
-  expect_pa(h, d, 1, 0xd002010, "sv48 upper half");
+  if (h.model->options().sv48) {
+    set_context(h, ctx_of(s48));
+    auto *d = one(h, make_insn(false, {0x4000001008ull, 0xffff800000002010ull, 1ull << 48}));
+    expect_record(h, d, Outcome::Trap, 13, 2, 1ull << 48, "sv48 bit 48 set");
+    expect_pa(h, d, 0, 0xd001008, "sv48 above the sv39 range");
+    expect_pa(h, d, 1, 0xd002010, "sv48 upper half");
+  }
 
   // bare: satp mode bare, then machine privilege over sv39
   uint64_t reads = h.mem_reads;

@@ -147,6 +147,7 @@ void World::add_space(Mode mode, uint16_t asid, uint64_t global_table) {
 }
 
 World::World(Harness &harness, bool with_sv48) : h(harness), tables(harness.tables) {
+  with_sv48 = with_sv48 && h.model->options().sv48;
   uint64_t global_table = tables.new_table();
   for (int k = 0; k < kGlobalPages; ++k) {
     uint64_t f = kPteV | kPteR | kPteW | kPteG | kPteA | (h.rng.chance(0.5) ? kPteD : 0) |
