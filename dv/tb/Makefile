@@ -22,7 +22,25 @@ $(BUILD)/cvt_tb_noad: $(SOURCES) $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) $(TB_HDR)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -CFLAGS -DTB_HW_AD=0 -GHwAd=0 --Mdir $(BUILD)/obj_noad \
 	  -f rtl/cvt.f $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) -o $@
 
+# builds with Sv48 or NAPOT left out: HwAd, Sv48 and Napot of each
+OPTION_BUILDS := nosv48 nonapot minimal
+OPTIONS_nosv48 := 1 0 1
+OPTIONS_nonapot := 1 1 0
+OPTIONS_minimal := 0 0 0
+OPTION_BINS := $(addprefix $(BUILD)/cvt_tb_,$(OPTION_BUILDS))
+option = $(word $(2),$(OPTIONS_$(1)))
+
+all: $(OPTION_BINS)
+
+$(OPTION_BINS): $(BUILD)/cvt_tb_%: $(SOURCES) $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) $(TB_HDR)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/obj_$* \
+	  -CFLAGS "-DTB_HW_AD=$(call option,$*,1) -DTB_SV48=$(call option,$*,2) -DTB_NAPOT=$(call option,$*,3)" \
+	  -GHwAd=$(call option,$*,1) -GSv48=$(call option,$*,2) -GNapot=$(call option,$*,3) \
+	  -f rtl/cvt.f $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) -o $@
+
 ad: $(BUILD)/cvt_tb
 noad: $(BUILD)/cvt_tb_noad
 
-.PHONY: all ad noad
+options: $(OPTION_BINS)
+
+.PHONY: all ad noad options

@@ -15,6 +15,14 @@ mkdir -p "$logs"
     echo "cvt_tb_noad $t 1"
   done
   for seed in $(seq 31 42); do echo "cvt_tb_noad random $seed"; done
+  for t in sv48_context noncanonical_bare perm_faults; do echo "cvt_tb_nosv48 $t 1"; done
+  for seed in $(seq 51 54); do echo "cvt_tb_nosv48 random $seed"; done
+  for t in napot_reserved perm_faults; do echo "cvt_tb_nonapot $t 1"; done
+  for seed in $(seq 61 64); do echo "cvt_tb_nonapot random $seed"; done
+  for t in sv48_context napot_reserved perm_faults noncanonical_bare straddle_fault review_noad_merge; do
+    echo "cvt_tb_minimal $t 1"
+  done
+  for seed in $(seq 71 74); do echo "cvt_tb_minimal random $seed"; done
   for f in dv/tests/cases/*.case build/spike/cases/*.case; do
     [ -f "$f" ] && echo "cvt_tb --replay $f"
   done
