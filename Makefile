@@ -13,11 +13,12 @@ SLANG ?= slang
 PYTHON ?= python3
 
 # shipped builds and the build wrapper parameters of each
-BUILDS := default no_sv48 no_napot no_hw_ad
+BUILDS := default no_sv48 no_napot no_hw_ad minimal
 BUILD_PARAMS_default :=
 BUILD_PARAMS_no_sv48 := Sv48=0
 BUILD_PARAMS_no_napot := Napot=0
 BUILD_PARAMS_no_hw_ad := HwAd=0
+BUILD_PARAMS_minimal := Sv48=0 Napot=0 HwAd=0
 BUILD_TOP := cvt_build
 BUILD_WRAPPER := syn/cvt_build.sv
 
