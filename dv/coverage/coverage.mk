@@ -37,7 +37,14 @@ COV_WALKER_no_napot := 1 0 1
 COV_WALKER_no_hw_ad := 1 1 0
 cov_walker_param = $(word $(2),$(COV_WALKER_$(1)))
 
-COV_BINS := $(COV_DIR)/top_ad/cvt_tb $(COV_DIR)/top_noad/cvt_tb_noad \
+# top-level builds with Sv48 or NAPOT left out: HwAd, Sv48 and Napot of each
+COV_TOP_nosv48 := 1 0 1
+COV_TOP_nonapot := 1 1 0
+COV_TOP_minimal := 0 0 0
+COV_TOP_OPTION_BINS := $(foreach b,nosv48 nonapot minimal,$(COV_DIR)/top_$(b)/cvt_tb)
+cov_top_param = $(word $(2),$(COV_TOP_$(1)))
+
+COV_BINS := $(COV_DIR)/top_ad/cvt_tb $(COV_DIR)/top_noad/cvt_tb_noad $(COV_TOP_OPTION_BINS) \
   $(COV_DIR)/fault_default/Vtb_fault_unit $(COV_DIR)/fault_hwad0/Vtb_fault_unit \
   $(COV_DIR)/trk_default/Vtb_miss_tracker $(COV_DIR)/trk_hwad0/Vtb_miss_tracker \
   $(COV_DIR)/stlb_default/Vtb_stlb \
@@ -65,6 +72,15 @@ $(COV_DIR)/top_noad/cvt_tb_noad: $(COV_TOP_DEPS)
 	@mkdir -p $(@D)
 	@echo "coverage build top_noad"
 	@$(VERILATOR) $(COV_TOP_FLAGS) -CFLAGS -DTB_HW_AD=0 -GHwAd=0 --Mdir $(@D)/obj \
+	  -f rtl/cvt.f $(COV_TOP_SV) $(COV_TOP_CPP) -o $(CURDIR)/$@ > $(@D)/build.log 2>&1 \
+	  || { tail -n 30 $(@D)/build.log; exit 1; }
+
+$(COV_TOP_OPTION_BINS): $(COV_DIR)/top_%/cvt_tb: $(COV_TOP_DEPS)
+	@mkdir -p $(@D)
+	@echo "coverage build top_$*"
+	@$(VERILATOR) $(COV_TOP_FLAGS) --Mdir $(@D)/obj \
+	  -CFLAGS "-DTB_HW_AD=$(call cov_top_param,$*,1) -DTB_SV48=$(call cov_top_param,$*,2) -DTB_NAPOT=$(call cov_top_param,$*,3)" \
+	  -GHwAd=$(call cov_top_param,$*,1) -GSv48=$(call cov_top_param,$*,2) -GNapot=$(call cov_top_param,$*,3) \
 	  -f rtl/cvt.f $(COV_TOP_SV) $(COV_TOP_CPP) -o $(CURDIR)/$@ > $(@D)/build.log 2>&1 \
 	  || { tail -n 30 $(@D)/build.log; exit 1; }
 

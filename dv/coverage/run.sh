@@ -22,6 +22,14 @@ mkdir -p "$logs" "$data"
     echo "noad_$t top_noad/cvt_tb_noad $t --seed 1"
   done
   for seed in 31 32 33 34; do echo "noad_random_$seed top_noad/cvt_tb_noad random --seed $seed"; done
+  for t in sv48_context noncanonical_bare perm_faults; do echo "nosv48_$t top_nosv48/cvt_tb $t --seed 1"; done
+  for seed in 51 52; do echo "nosv48_random_$seed top_nosv48/cvt_tb random --seed $seed"; done
+  for t in napot_reserved perm_faults; do echo "nonapot_$t top_nonapot/cvt_tb $t --seed 1"; done
+  for seed in 61 62; do echo "nonapot_random_$seed top_nonapot/cvt_tb random --seed $seed"; done
+  for t in sv48_context napot_reserved perm_faults noncanonical_bare straddle_fault review_noad_merge; do
+    echo "minimal_$t top_minimal/cvt_tb $t --seed 1"
+  done
+  for seed in 71 72; do echo "minimal_random_$seed top_minimal/cvt_tb random --seed $seed"; done
   for f in dv/tests/cases/*.case "$spike"/cases/*.case; do
     [ -f "$f" ] && echo "replay_$(basename "$f" .case) top_ad/cvt_tb --replay $f"
   done
@@ -39,7 +47,7 @@ xargs -P "$jobs" -L 1 sh -c '
   out=$0/data/$name
   mkdir -p "$out"
   case $name in
-    top_*|noad_*|replay_*) CVT_COV_DIR=$out timeout 300 "$0/$bin" "$@" > "$0/logs/$name.log" 2>&1 ;;
+    top_*|noad_*|nosv48_*|nonapot_*|minimal_*|replay_*) CVT_COV_DIR=$out timeout 300 "$0/$bin" "$@" > "$0/logs/$name.log" 2>&1 ;;
     walker_*) timeout 300 "$0/$bin" "$@" +coverage="$out/walker" > "$0/logs/$name.log" 2>&1 ;;
     *) timeout 300 "$0/$bin" "$@" +verilator+coverage+file+"$out/cov.dat" > "$0/logs/$name.log" 2>&1 ;;
   esac
