@@ -27,10 +27,13 @@ Testbenches
      - runs
    * - top level
      - ``cvt_top``
-     - default, no hardware A/D update
+     - default, no hardware A/D update, no Sv48, no NAPOT, none of the three
+       options
      - directed tests on seed 1, ``random`` on seeds 0 to 11,
        ``random_long`` on seeds 21 to 23, five directed tests and ``random``
-       on seeds 31 to 34 without hardware A/D update, every case file
+       on seeds 31 to 34 without hardware A/D update, the directed tests of
+       each option build (see Build options) and ``random`` on two seeds of
+       each, every case file
    * - fault unit
      - ``cvt_fault_unit``
      - default, no hardware A/D update
@@ -72,6 +75,44 @@ coverage of a run is written when its model is torn down. The run summary
 lists every test with its status, so a figure can always be traced to the
 tests that produced it.
 
+Build options
+-------------
+
+The top-level testbench is built once for each build in the table. The
+reference model takes the same options, so a PTE with N set is a reserved
+encoding in the builds without NAPOT, and an Sv48 context write is a protocol
+violation in the builds without Sv48. Only the directed tests that depend on
+a left-out option run on that build, beside the random test. Without Sv48,
+``random`` writes one Sv48 context in mid-traffic, expects the design's
+assertion and then resets the block. Without NAPOT, the 64 KiB groups and
+stray N bits of its page tables must fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - build
+     - binary
+     - directed tests
+   * - default
+     - ``cvt_tb``
+     - every test but ``sv48_context`` and ``napot_reserved``, which exist
+       only in the builds without their option
+   * - no hardware A/D update
+     - ``cvt_tb_noad``
+     - ``perm_faults``, ``review_noad_merge``, ``straddle_fault``,
+       ``noncanonical_bare``, ``reset_traffic``
+   * - no Sv48
+     - ``cvt_tb_nosv48``
+     - ``sv48_context``, ``noncanonical_bare``, ``perm_faults``
+   * - no NAPOT
+     - ``cvt_tb_nonapot``
+     - ``napot_reserved``, ``perm_faults``
+   * - none of the three
+     - ``cvt_tb_minimal``
+     - ``sv48_context``, ``napot_reserved``, ``perm_faults``,
+       ``noncanonical_bare``, ``straddle_fault``, ``review_noad_merge``
+
 Translation
 -----------
 
@@ -94,6 +135,12 @@ Translation
    * - 512 GiB pages under Sv48
      - replay of ``sv48_superpages``, ``random``
      - ``cov_page_512g``, ``cov_sv48``
+   * - an N bit is a reserved encoding in the builds without NAPOT
+     - ``napot_reserved``, ``random``
+     - ``cov_load_page_fault``, ``cov_store_page_fault``
+   * - an Sv48 context write in the builds without Sv48 fires an assertion
+     - ``sv48_context``, ``random``
+     - none, the test fails unless the assertion fires
    * - bare translation and the bare address limit
      - ``noncanonical_bare``, replay of ``bare``
      - ``cov_bare``
