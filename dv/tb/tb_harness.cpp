@@ -159,6 +159,12 @@ void Harness::inject_stray_response(unsigned tag) { stray_q_.push_back(tag); }
 bool Harness::illegal_context(const Context &ctx, uint64_t max_cycles) {
   size_t violations = model->violations.size();
   uint64_t before = expected_assertions;
+
+  // wait for a ready port, so that no other assertion goes unseen while valid is held
+  if (!run_until([&] { return ctx_q_.empty() && dut_->ctx_ready_o; }, max_cycles)) {
+    if (!failed()) fail("context port not ready within " + std::to_string(max_cycles) + " cycles");
+    return false;
+  }
   expect_assertion_ = true;
   context(ctx);
   bool caught = run_until([&] { return expected_assertions > before; }, max_cycles);
