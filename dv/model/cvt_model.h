@@ -235,7 +235,6 @@ class Model {
   const Options &options() const { return opt_; }
   const Context &current_context() const { return gen_[cur_]; }
   bool legal_context(const Context &ctx) const;
-  bool undefined() const { return undefined_; }
 
   // port events in cycle order, a beat before a context write or fence of its cycle
   uint64_t beat(const BeatIn &b, uint64_t cycle);
