@@ -86,8 +86,8 @@ and `pnr` (layout under the stock OpenROAD flow scripts).
 
 | target | what it runs |
 | --- | --- |
-| `lint` | Verilator `-Wall` and slang on the default build and on each build with one option left out |
-| `test` | the four unit testbenches and the top-level testbench (every directed test, the four targets, random seeds on both A/D builds, and the case replays), with assertions on and random initial state |
+| `lint` | Verilator `-Wall` and slang on the default build, on each build with one option left out and on the build with all three left out |
+| `test` | the four unit testbenches and the top-level testbench (every directed test, the four targets, random seeds on the default build and on each build with options left out, and the case replays), with assertions on and random initial state |
 | `elab` | the synthesis tool's check for latches, combinational loops, undriven and multiply driven nets, on each build |
 | `formal` | SymbiYosys proofs of the fault unit, miss tracker, page walker and context control invariants |
 | `coverage` | line and branch coverage over every testbench, and the test plan's cover points |
@@ -117,7 +117,7 @@ target named beside it. The targets are those of the requirements.
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +27.0 ps, no failing path, 199,138 cells with 35,202 registers, 4 `fakeram_256x128` and 16 `fakeregfile_64x64` macros | `make synth` |
 | five worst synthesis paths | none | all in the element front end, from `elem_i` to the next-page register `e0_next_q` (+27.0, +31.3, +35.3, +36.2, +63.7 ps) | `make synth` |
 | layout of the full-size design | every net routed, no DRC violation, no negative slack | every net routed, 0 router DRC and 0 antenna violations, worst setup slack +607 ps, worst hold slack +8.2 ps, 41,860 um2 at 50% utilization | `make pnr` |
-| line and branch coverage | 90% | lines 100.0% (344 of 344), branches 99.3% (424 of 427), 5 exclusions with reasons, 70 of 70 cover points | `make coverage` |
+| line and branch coverage | 90% | lines 100.0% (344 of 344), branches 99.8% (426 of 427), 5 exclusions with reasons, 70 of 70 cover points | `make coverage` |
 | formal proofs | none | context control, page walker and miss tracker proved by induction, fault unit checked to a depth of 14 cycles | `make formal` |
 | mutants | 30, at most two waived | 26 killed, 2 proved equivalent with eqy, 2 waived as equivalent (reasons in the table) | `make mutants` |
 | Spike check | none | 3 programs, 48 vector instructions, cause, tval and vstart equal | `make spike` |
@@ -137,10 +137,8 @@ are the project's own budget, because the requirements give none.
   when started from unknown values.
 - The fault unit's formal check is bounded at 14 cycles. An induction proof
   did not close within the time limit.
-- The top-level testbench runs the default build and the build without
-  hardware A/D update only. The builds without Sv48 and without NAPOT pass
-  lint and elaboration, and the page walker's own testbench runs them, so
-  three branches that only those builds take are not covered.
+- One branch arm of the element front end is reached by no test in any
+  build, and no test has yet been written for it.
 - A walk that returns a D-clear translation fills the shared TLB without
   keeping the way, so the fill after the granted walk that sets D can land in
   another way. The stale copy then costs one more walk for the next store to
