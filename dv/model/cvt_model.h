@@ -236,6 +236,7 @@ class Model {
   const Options &options() const { return opt_; }
   const Context &current_context() const { return gen_[cur_]; }
   uint16_t port_asid(uint16_t asid) const;
+  bool legal_context(const Context &ctx) const;
 
   // port events in cycle order, a beat before a context write or fence of its cycle
   uint64_t beat(const BeatIn &b, uint64_t cycle);
@@ -261,6 +262,7 @@ class Model {
   uint64_t ptes_checked() const { return ptes_checked_; }
 
   std::vector<std::string> errors;
+  std::vector<std::string> violations;
   void error(const std::string &msg);
 
  private:
@@ -286,6 +288,7 @@ class Model {
   int cur_ = 0;
   std::vector<FenceEvent> fences_;
   bool fence_open_ = false;
+  bool undefined_ = false;
 
   uint64_t next_id_ = 1;
   std::map<uint64_t, Instance> instances_;
