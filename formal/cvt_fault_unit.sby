@@ -1,7 +1,6 @@
 [options]
-# bounded: 14 cycles from reset, the deepest that finishes in about two minutes
-mode bmc
-depth 14
+mode prove
+depth 8
 
 [engines]
 smtbmc bitwuzla

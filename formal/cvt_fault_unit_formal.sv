@@ -183,6 +183,19 @@ module cvt_fault_unit_formal
       .grant_trk_o   (grant_trk)
   );
 
+  // lane words of the ring, low part as the lane rams hold them
+  logic [$bits(sb_lane_t)-1:0] lane_ram[NumLanes][Cfg.sb_entries];
+
+  for (genvar i = 0; i < NumLanes; i++) begin : gen_ram_lane
+    for (genvar n = 0; n < Cfg.sb_entries; n++) begin : gen_ram_entry
+      if (i < Lanes) begin : gen_word
+        assign lane_ram[i][n] = dut.gen_lane_ram[i].gen_ram.u_lane_ram.mem[n][$bits(sb_lane_t)-1:0];
+      end else begin : gen_none
+        assign lane_ram[i][n] = '0;
+      end
+    end
+  end
+
   cvt_fault_unit_props #(
       .Cfg(Cfg)
   ) u_props (
@@ -205,9 +218,28 @@ module cvt_fault_unit_formal
       .head_squashed (dut.head_squashed),
       .head_lane     (dut.head_lane),
       .slot_pending  (dut.slot_pending),
-      .slot_trk      (dut.slot_trk)
+      .slot_trk      (dut.slot_trk),
+      .ring_head     (dut.head_q),
+      .ring_tail     (dut.tail_q),
+      .ring_count    (dut.count_q),
+      .head_lanes_ok (dut.head_lanes_ok),
+      .entry_valid   (dut.ent_valid_q),
+      .entry_tag     (dut.ent_tag_q),
+      .entry_last    (dut.ent_last_q),
+      .entry_squash  (dut.ent_squash_q),
+      .lane_ram      (lane_ram),
+      .entry_pending (dut.u_slots.pending_q),
+      .entry_resolved(dut.u_slots.resolved_q),
+      .result_last   (dut.result_last_q),
+      .fault_held    (dut.fault_valid_q),
+      .unit_open     (dut.open_q),
+      .unit_squash   (dut.squash_q),
+      .unit_flushed  (dut.flushed_q),
+      .t2_valid_i    (t2_valid),
+      .t2_i          (t2),
+      .m_wr_valid_i  (m_wr_valid),
+      .m_wr_i        (m_wr)
   );
-
 
   // outputs that no property reads
   logic unused;

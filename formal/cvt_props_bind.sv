@@ -66,7 +66,8 @@ bind cvt_miss_tracker cvt_miss_tracker_props #(
 );
 
 bind cvt_fault_unit cvt_fault_unit_props #(
-    .Cfg(Cfg)
+    .Cfg      (Cfg),
+    .LaneWordW(WordW)
 ) u_fault_unit_props (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -87,7 +88,36 @@ bind cvt_fault_unit cvt_fault_unit_props #(
     .head_squashed (head_squashed),
     .head_lane     (head_lane),
     .slot_pending  (slot_pending),
-    .slot_trk      (slot_trk)
+    .slot_trk      (slot_trk),
+    .ring_head     (head_q),
+    .ring_tail     (tail_q),
+    .ring_count    (count_q),
+    .head_lanes_ok (head_lanes_ok),
+    .entry_valid   (ent_valid_q),
+    .entry_tag     (ent_tag_q),
+    .entry_last    (ent_last_q),
+    .entry_squash  (ent_squash_q),
+    .lane_ram      ('{
+        gen_lane_ram[0].gen_ram.u_lane_ram.mem,
+        gen_lane_ram[1].gen_ram.u_lane_ram.mem,
+        gen_lane_ram[2].gen_ram.u_lane_ram.mem,
+        gen_lane_ram[3].gen_ram.u_lane_ram.mem,
+        gen_lane_ram[4].gen_ram.u_lane_ram.mem,
+        gen_lane_ram[5].gen_ram.u_lane_ram.mem,
+        gen_lane_ram[6].gen_ram.u_lane_ram.mem,
+        gen_lane_ram[7].gen_ram.u_lane_ram.mem
+    }),
+    .entry_pending (u_slots.pending_q),
+    .entry_resolved(u_slots.resolved_q),
+    .result_last   (result_last_q),
+    .fault_held    (fault_valid_q),
+    .unit_open     (open_q),
+    .unit_squash   (squash_q),
+    .unit_flushed  (flushed_q),
+    .t2_valid_i    (t2_valid_i),
+    .t2_i          (t2_i),
+    .m_wr_valid_i  (m_wr_valid_i),
+    .m_wr_i        (m_wr_i)
 );
 
 bind cvt_top cvt_credit_props #(
