@@ -37,6 +37,7 @@ module cvt_fault_unit_formal
       hw_ad: 1'b1
   };
   localparam int unsigned Lanes = Cfg.lanes;
+  localparam int unsigned IdxW = $clog2(Cfg.sb_entries);
 
   logic                     alloc_ready;
   sb_idx_t                  alloc_idx;
@@ -240,6 +241,35 @@ module cvt_fault_unit_formal
       .m_wr_valid_i  (m_wr_valid),
       .m_wr_i        (m_wr)
   );
+
+  // cases the environment must reach
+  logic [NumTags-1:0] retired_q;
+  logic               wrapped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retired_q <= '0;
+      wrapped_q <= 1'b0;
+    end else begin
+      if (fault_valid && fault_ready_i) retired_q[fault.tag] <= 1'b1;
+      if (dut.release_fire && dut.head_q == IdxW'(Cfg.sb_entries - 1)) wrapped_q <= 1'b1;
+    end
+  end
+
+  ring_wrap_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      wrapped_q && alloc_take && dut.count_q == (IdxW + 1)'(Cfg.sb_entries - 1));
+  tag_reuse_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_take && alloc_i.first && retired_q[alloc_i.tag]);
+  trap_full_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      trap_window && dut.count_q == (IdxW + 1)'(Cfg.sb_entries));
+  trap_record_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni)
+      fault_valid && fault_ready_i && fault.outcome == OutcomeTrap);
+  grant_c :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) grant_valid);
 
   // outputs that no property reads
   logic unused;
