@@ -168,8 +168,11 @@ SBY ?= sby
 
 .PHONY: formal
 
-formal: $(addprefix formal-,$(FORMAL_PROOFS))
-	@echo "formal: $(words $(FORMAL_PROOFS)) proofs passed"
+# proofs whose .sby file also has a cover task, run to show the depths the proof reaches
+FORMAL_COVERS ?= cvt_fault_unit
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-cover-,$(FORMAL_COVERS))
+	@echo "formal: $(words $(FORMAL_PROOFS)) proofs and $(words $(FORMAL_COVERS)) cover runs passed"
 
 # sby exits 0 only on PASS, so a failed, unknown or timed out proof stops the target
 formal-%:
@@ -180,6 +183,16 @@ formal-%:
 	  || { grep -E "summary|DONE|ERROR" $(abspath $(FORMAL_OUT))/$*.log | tail -n 20; \
 	       echo "formal $* failed"; exit 1; }
 	@grep -E "DONE|Elapsed clock" $(abspath $(FORMAL_OUT))/$*.log | sed 's/^SBY *[0-9:]* //'
+
+# a cover run passes only when every cover statement is reached
+formal-cover-%:
+	@mkdir -p $(FORMAL_OUT)
+	@echo "formal cover $*"
+	@cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) $(SBY) -f $*.sby cover -d $(abspath $(FORMAL_OUT))/$*_cover \
+	  > $(abspath $(FORMAL_OUT))/$*_cover.log 2>&1 \
+	  || { grep -E "summary|DONE|ERROR|Unreached" $(abspath $(FORMAL_OUT))/$*_cover.log | tail -n 20; \
+	       echo "formal cover $* failed"; exit 1; }
+	@grep -E "Reached cover|DONE" $(abspath $(FORMAL_OUT))/$*_cover.log | sed 's/^SBY *[0-9:]* //'
 
 # coverage
 
