@@ -161,7 +161,8 @@ model:
 
 FORMAL_DIR ?= formal
 FORMAL_OUT ?= $(BUILD_DIR)/formal
-FORMAL_PROOFS ?= cvt_ctx_fence cvt_page_walker cvt_miss_tracker cvt_fault_unit
+FORMAL_PROOFS ?= cvt_ctx_fence cvt_page_walker cvt_miss_tracker cvt_fault_unit cvt_fence_fill \
+  cvt_fence_fill_cover
 FORMAL_TIMEOUT ?= 300
 SBY ?= sby
 
