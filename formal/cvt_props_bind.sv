@@ -102,3 +102,37 @@ bind cvt_top cvt_credit_props #(
     .trk_valid       (u_miss_tracker.valid_q),
     .credit_ret      (credit_ret)
 );
+
+bind cvt_top cvt_fence_fill_props #(
+    .Cfg(Cfg)
+) u_fence_fill_props (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .fence_mark_i     (fence_mark),
+    .fence_cmd_i      (fence_cmd),
+    .gen_ctx_i        (gen_ctx),
+    .stlb_req_valid_i (stlb_req_valid),
+    .stlb_req_i       (stlb_req),
+    .stlb_req_ready_i (stlb_req_ready),
+    .stlb_rsp_valid_i (stlb_rsp_valid),
+    .stlb_rsp_i       (stlb_rsp),
+    .walk_req_valid_i (walk_req_valid),
+    .walk_req_i       (walk_req),
+    .walk_req_ready_i (walk_req_ready),
+    .walk_rsp_valid_i (walk_rsp_valid),
+    .walk_rsp_i       (walk_rsp),
+    .walk_rsp_ready_i (walk_rsp_ready),
+    .res_valid_i      (res_valid),
+    .res_i            (res),
+    .m_wr_valid_i     (m_wr_valid),
+    .m_wr_i           (m_wr),
+    .vtlb_fill_valid_i(vtlb_fill_valid),
+    .stlb_fill_valid_i(stlb_fill_valid),
+    .walk_slot        (u_page_walker.free_slot),
+    .check_valid      (u_page_walker.check_valid_q),
+    .check_slot       (u_page_walker.check_slot_q),
+    .done_take        (u_page_walker.done_take),
+    .done_slot        (u_page_walker.done_slot),
+    .direct_take      (u_page_walker.direct_take),
+    .cache_fill       (u_page_walker.fill_write)
+);

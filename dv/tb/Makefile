@@ -1,7 +1,10 @@
 ROOT    := $(abspath ../..)
 BUILD   ?= $(ROOT)/build/top
 RTL_F   := $(ROOT)/rtl/cvt.f
-SOURCES := $(wildcard $(ROOT)/rtl/*.sv) $(RTL_F)
+PROPS   := $(addprefix $(ROOT)/formal/,cvt_ctx_fence_props.sv cvt_page_walker_props.sv \
+             cvt_miss_tracker_props.sv cvt_fault_unit_props.sv cvt_credit_props.sv \
+             cvt_fence_fill_props.sv cvt_props_bind.sv)
+SOURCES := $(wildcard $(ROOT)/rtl/*.sv) $(RTL_F) $(PROPS)
 TB_CPP  := $(wildcard $(ROOT)/dv/tb/*.cpp) $(ROOT)/dv/model/cvt_model.cpp
 TB_HDR  := $(wildcard $(ROOT)/dv/tb/*.h) $(ROOT)/dv/model/cvt_model.h
 JOBS    ?= 2
@@ -16,11 +19,11 @@ all: $(BUILD)/cvt_tb $(BUILD)/cvt_tb_noad
 
 $(BUILD)/cvt_tb: $(SOURCES) $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) $(TB_HDR)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -CFLAGS -DTB_HW_AD=1 --Mdir $(BUILD)/obj_ad \
-	  -f rtl/cvt.f $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) -o $@
+	  -f rtl/cvt.f $(ROOT)/dv/tb/cvt_tb_top.sv $(PROPS) $(TB_CPP) -o $@
 
 $(BUILD)/cvt_tb_noad: $(SOURCES) $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) $(TB_HDR)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -CFLAGS -DTB_HW_AD=0 -GHwAd=0 --Mdir $(BUILD)/obj_noad \
-	  -f rtl/cvt.f $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) -o $@
+	  -f rtl/cvt.f $(ROOT)/dv/tb/cvt_tb_top.sv $(PROPS) $(TB_CPP) -o $@
 
 ad: $(BUILD)/cvt_tb
 noad: $(BUILD)/cvt_tb_noad
