@@ -89,7 +89,7 @@ and `pnr` (layout under the stock OpenROAD flow scripts).
 | `lint` | Verilator `-Wall` and slang on the default build and on each build with one option left out |
 | `test` | the four unit testbenches and the top-level testbench (every directed test, the four targets, random seeds on both A/D builds, and the case replays), with assertions on and random initial state |
 | `elab` | the synthesis tool's check for latches, combinational loops, undriven and multiply driven nets, on each build |
-| `formal` | SymbiYosys proofs of the fault unit, miss tracker, page walker and context control invariants |
+| `formal` | SymbiYosys proofs of the fault unit, miss tracker, page walker and context control invariants, and of the fence invariant over the tracker, the walker and both TLBs together |
 | `coverage` | line and branch coverage over every testbench, and the test plan's cover points |
 | `spike` | the bare-metal programs run in Spike and replayed through the RTL |
 | `mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each run against its test |
@@ -118,7 +118,7 @@ target named beside it. The targets are those of the requirements.
 | five worst synthesis paths | none | all in the element front end, from `elem_i` to the next-page register `e0_next_q` (+27.0, +31.3, +35.3, +36.2, +63.7 ps) | `make synth` |
 | layout of the full-size design | every net routed, no DRC violation, no negative slack | every net routed, 0 router DRC and 0 antenna violations, worst setup slack +607 ps, worst hold slack +8.2 ps, 41,860 um2 at 50% utilization | `make pnr` |
 | line and branch coverage | 90% | lines 100.0% (344 of 344), branches 99.3% (424 of 427), 5 exclusions with reasons, 70 of 70 cover points | `make coverage` |
-| formal proofs | none | context control, page walker and miss tracker proved by induction, fault unit checked to a depth of 14 cycles | `make formal` |
+| formal proofs | none | context control, page walker and miss tracker proved by induction, the fence invariant over four units proved by induction, fault unit checked to a depth of 14 cycles | `make formal` |
 | mutants | 30, at most two waived | 26 killed, 2 proved equivalent with eqy, 2 waived as equivalent (reasons in the table) | `make mutants` |
 | Spike check | none | 3 programs, 48 vector instructions, cause, tval and vstart equal | `make spike` |
 | protocol models | each run under five minutes | 4 runs, no error (14.5 million states in the largest) | `make model` |
