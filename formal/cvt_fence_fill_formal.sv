@@ -200,7 +200,7 @@ module cvt_fence_fill_formal
       .stlb_fence_done_i(stlb_fence_done)
   );
 
-  // front end: E2 lookups within the credits, distinct pages of one busy generation
+  // front end lookups at E2, within the credits and of one busy generation
   logic [CreditW-1:0] credit_q;
   logic [ CountW-1:0] issue_count;
   logic [ CountW-1:0] hit_count;
@@ -426,7 +426,7 @@ module cvt_fence_fill_formal
       .cache_fill       (u_page_walker.fill_write)
   );
 
-  // invariants that let the induction close; each ties a ghost record to the unit state
+  // helper invariants for the induction
   localparam logic [2:0] EntryFlight = 3'd1;
   localparam logic [2:0] EntryWalking = 3'd3;
   localparam logic [2:0] EntryWaitHead = 3'd4;

@@ -164,7 +164,7 @@ module cvt_fence_fill_props
     stlb_s2_asid_q <= stlb_s1_asid_q;
   end
 
-  // translation held by each tracker entry: where it came from and whether a fence covered it
+  // translation held by each tracker entry
   asid_t [Entries-1:0] held_asid_q;
   logic  [Entries-1:0] held_stale_q;
   logic  [Entries-1:0] held_stale;
