@@ -162,7 +162,8 @@ model:
 
 FORMAL_DIR ?= formal
 FORMAL_OUT ?= $(BUILD_DIR)/formal
-FORMAL_PROOFS ?= cvt_ctx_fence cvt_page_walker cvt_miss_tracker cvt_fault_unit
+FORMAL_PROOFS ?= cvt_ctx_fence cvt_page_walker cvt_miss_tracker cvt_fault_unit cvt_fence_fill \
+  cvt_fence_fill_cover
 FORMAL_TIMEOUT ?= 300
 SBY ?= sby
 
@@ -172,7 +173,7 @@ SBY ?= sby
 FORMAL_COVERS ?= cvt_fault_unit
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-cover-,$(FORMAL_COVERS))
-	@echo "formal: $(words $(FORMAL_PROOFS)) proofs and $(words $(FORMAL_COVERS)) cover runs passed"
+	@echo "formal: $(words $(FORMAL_PROOFS) $(FORMAL_COVERS)) runs passed"
 
 # sby exits 0 only on PASS, so a failed, unknown or timed out proof stops the target
 formal-%:
