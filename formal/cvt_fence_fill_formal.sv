@@ -49,7 +49,6 @@ module cvt_fence_fill_formal
       wc_entries: 2,
       sb_entries: 4,
       asid_width: 16,
-      pa_width: 56,
       sv48: 1'b1,
       napot: 1'b1,
       hw_ad: 1'b1
