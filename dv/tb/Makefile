@@ -39,7 +39,7 @@ $(OPTION_BINS): $(BUILD)/cvt_tb_%: $(SOURCES) $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_C
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/obj_$* \
 	  -CFLAGS "-DTB_HW_AD=$(call option,$*,1) -DTB_SV48=$(call option,$*,2) -DTB_NAPOT=$(call option,$*,3)" \
 	  -GHwAd=$(call option,$*,1) -GSv48=$(call option,$*,2) -GNapot=$(call option,$*,3) \
-	  -f rtl/cvt.f $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) -o $@
+	  -f rtl/cvt.f $(ROOT)/dv/tb/cvt_tb_top.sv $(PROPS) $(TB_CPP) -o $@
 
 ad: $(BUILD)/cvt_tb
 noad: $(BUILD)/cvt_tb_noad
@@ -51,7 +51,7 @@ all: $(BUILD)/cvt_tb_asid8
 
 $(BUILD)/cvt_tb_asid8: $(SOURCES) $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) $(TB_HDR)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -CFLAGS -DTB_HW_AD=1 -CFLAGS -DTB_ASID_WIDTH=8 -GAsidWidth=8 \
-	  --Mdir $(BUILD)/obj_asid8 -f rtl/cvt.f $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) -o $@
+	  --Mdir $(BUILD)/obj_asid8 -f rtl/cvt.f $(ROOT)/dv/tb/cvt_tb_top.sv $(PROPS) $(TB_CPP) -o $@
 
 asid8: $(BUILD)/cvt_tb_asid8
 
