@@ -560,6 +560,12 @@ from its level: 4 KiB (level 0, or 64 KiB with N), 2 MiB (level 1), 1 GiB
 (level 2) and 512 GiB (level 3, Sv48 only). The global bit of a translation is
 the OR of G over every PTE of the walk.
 
+A 64 KiB leaf read for one page is cached for its whole group of sixteen
+pages, as the Svnapot chapter of the privileged specification allows. When
+software leaves the sixteen PTEs of a group different, an element in the group
+can therefore be translated, or fault, by any PTE of the group that held a
+NAPOT leaf.
+
 Release check
 ~~~~~~~~~~~~~
 

@@ -413,32 +413,42 @@ std::vector<Candidate> Model::candidates(const Instance &in, uint64_t va, uint64
     if (!f.fence.rs1_nz && !f.fence.rs2_nz) start = std::max(start, f.version);
   }
 
-  uint64_t v = start;
-  for (int guard = 0; guard < 100000; ++guard) {
-    Walk w = walk(mem_, ctx, va, v, opt_);
-    uint64_t next = UINT64_MAX;
-    for (uint64_t a : w.path) next = std::min(next, mem_.next_change(a, v));
-    Candidate c;
-    c.kind = release_check(w, ctx, in.store, opt_);
-    c.pa = w.pa;
-    c.size = w.size;
-    c.global = w.global;
-    c.leaf_addr = w.leaf_addr;
-    c.pte = w.pte;
-    c.from = v;
-    c.until = next == UINT64_MAX ? upto : std::min(next - 1, upto);
-    c.load_ok = w.kind == Kind::Ok && load_check(w.pte, ctx);
-    c.store_ok = w.kind == Kind::Ok && store_check(w.pte, ctx);
-    bool legal = true;
-    for (const FenceEvent *f : fences) {
-      if (f->version > c.until && covers(*f, in, va, c)) {
-        legal = false;
-        break;
+  // A read of one PTE of a 64 KiB NAPOT group may be cached for every page of the group,
+  // so the other fifteen PTEs of the group are candidates too while they hold a NAPOT leaf.
+  auto scan = [&](uint64_t walk_va, bool sibling) {
+    uint64_t v = start;
+    for (int guard = 0; guard < 100000; ++guard) {
+      Walk w = walk(mem_, ctx, walk_va, v, opt_);
+      uint64_t next = UINT64_MAX;
+      for (uint64_t a : w.path) next = std::min(next, mem_.next_change(a, v));
+      bool usable = !sibling || (w.kind == Kind::Ok && w.size == Size64K);
+      Candidate c;
+      c.kind = release_check(w, ctx, in.store, opt_);
+      c.pa = sibling ? (w.pa & ~0xffffull) | (va & 0xffff) : w.pa;
+      c.size = w.size;
+      c.global = w.global;
+      c.leaf_addr = w.leaf_addr;
+      c.pte = w.pte;
+      c.from = v;
+      c.until = next == UINT64_MAX ? upto : std::min(next - 1, upto);
+      c.load_ok = w.kind == Kind::Ok && load_check(w.pte, ctx);
+      c.store_ok = w.kind == Kind::Ok && store_check(w.pte, ctx);
+      bool legal = usable;
+      for (const FenceEvent *f : fences) {
+        if (!legal) break;
+        if (f->version > c.until && covers(*f, in, va, c)) legal = false;
       }
+      if (legal) out.push_back(c);
+      if (next == UINT64_MAX || next > upto) break;
+      v = next;
     }
-    if (legal) out.push_back(c);
-    if (next == UINT64_MAX || next > upto) break;
-    v = next;
+  };
+
+  scan(va, false);
+  if (opt_.napot) {
+    uint64_t own = (va >> 12) & 0xf;
+    for (uint64_t k = 0; k < 16; ++k)
+      if (k != own) scan((va & ~0xf000ull) | (k << 12), true);
   }
   return out;
 }
