@@ -135,8 +135,11 @@ First review
        store miss walks again.
      - low
      - A shared TLB hit with D clear for a store returns its way, and the
-       fill after the walk overwrites that way.
-     - ``store_walk_count`` and the shared TLB's own testbench
+       fill after the walk overwrites that way. A granted entry looks up the
+       shared TLB again before it walks, so a D-clear copy that its own walk
+       filled is found and overwritten too.
+     - ``store_walk_count``, ``store_walk_count_cold``, and the shared TLB's
+       and miss tracker's own testbenches
 
 Second review
 -------------
