@@ -194,12 +194,13 @@ earlier one allocated.
    * - waiting for the head
      - resolved with the kept translation for a load, pending for a store
    * - any other state
-     - pending, and a store sets store intent
+     - pending
    * - none
      - pending on a newly allocated entry (lookup pending)
 
-Pending entries look up the shared TLB one a cycle, oldest first, with the
-store intent as the lookup's access type. A hit is written into the entry,
+A store that matches an entry sets its store intent, whatever the entry's
+state. Pending entries look up the shared TLB one a cycle, oldest first, with
+the store intent as the lookup's access type. A hit is written into the entry,
 which becomes resolving, and a miss makes it walk pending. The walker takes
 walk pending entries oldest first, and its result is also written into the
 entry. The oldest resolving entry resolves, one a cycle.
@@ -222,7 +223,8 @@ that permits the store sends its entry to waiting for the head, keeping the
 translation. A waiting entry is freed in a cycle where the fault unit
 reports no slot pending on it (``trk_pending_i``, slot state at the start of
 the cycle) and no miss at M matches it. When the grant names it, it goes
-back to lookup pending and looks up the shared TLB again as a store. A copy
+back to lookup pending and looks up the shared TLB again. Its store intent
+is set, because the grant names only entries that a store lane waits on. A copy
 with D set resolves it without a walk. Otherwise it walks, and the walk sets
 D if the grant still names the entry when its leaf is checked.
 

@@ -61,7 +61,10 @@ have the same fields.
      - scoreboard entries
    * - ``asid_width``
      - 16
-     - ASID bits taken from the context and fence ports, at most 16
+     - ASID bits taken from the context and fence ports, at most 16. It
+       must be at least the number of ASID bits that the hart implements,
+       because two address spaces whose ASIDs differ only above it are
+       treated as one
    * - ``sv48``
      - 1
      - build option: Sv48 translation
@@ -709,7 +712,9 @@ once, and the store fails its release check with cause 15. D-clear
 translations are placed in the TLBs. A store that finds such an entry treats
 it as a miss and walks again. The translation from the walk that sets D
 replaces the D-clear entry in both TLBs, so a later store to the page makes
-no memory request while the shared TLB still holds the page.
+no memory request while the shared TLB still holds the page. The fill is left
+out, and a later store walks once more, when the walk's generation is no
+longer current or a fence is sweeping the shared TLB as it resolves.
 
 When the compare-and-swap finds memory changed (a lost race), the walker
 checks the returned value as if it had just read it. It may then fault,
