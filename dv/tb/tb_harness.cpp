@@ -309,6 +309,7 @@ void Harness::mem_pick() {
   }
   if (!r.cas) {
     ++mem_reads;
+    ++reads_at[r.addr];
     rsp_.data = mem.read(r.addr);
     return;
   }

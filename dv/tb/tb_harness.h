@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <set>
@@ -151,6 +152,7 @@ class Harness {
   uint64_t mem_reads = 0;
   uint64_t mem_cas = 0;
   uint64_t mem_races = 0;
+  std::map<uint64_t, uint64_t> reads_at;
   uint64_t fences_done = 0;
   uint64_t last_result_cycle = 0;
   uint64_t expected_assertions = 0;
