@@ -357,6 +357,26 @@ The findings are those of the design review, first and second review.
    * - second review 6, younger store after an older trap
      - ``review_store_after_trap``
      - ``cov_flush``
+   * - first review 12 and second review 2, a store joins a load's miss in
+       the 12 cycles around its resolve cycle, with the page's D-clear copy
+       left in the shared TLB by an earlier gather and evicted from the
+       vector TLB, so the granted look-up finds that copy
+     - ``relookup_join_resolving``
+     - ``cov_stlb_hit``, ``cov_grant``, ``cov_stlb_fill_kept_way``
+   * - first review 1 and 12, a second store joins a miss that waits for the
+       head behind a held gather, which is then let go 0, 4 or 8 cycles later
+     - ``relookup_join_waiting``
+     - ``cov_grant``, ``cov_stlb_fill_kept_way``
+   * - second review 6, the leaf of a younger store's walk returns from two
+       cycles before to four cycles after an older gather's trapping element
+       is released, on a cold page and on a page with a D-clear copy
+     - ``relookup_trap_race``
+     - ``cov_flush``
+   * - first review 12, a context write with the same satp and SUM toggled
+       lands while the D-setting walk waits for its leaf, so its fill is left
+       out and the leaf reads of a later store are printed
+     - ``relookup_context_sum``
+     - ``cov_switch_busy``
 
 Targets
 -------
