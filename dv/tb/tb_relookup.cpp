@@ -285,16 +285,17 @@ bool relookup_trap_race(uint64_t seed) {
   return pass;
 }
 
-// a context write with the same satp lands while the D-setting walk is held
+// a context write with the same satp lands around the leaf response of the D-setting walk
 
 bool relookup_context_sum(uint64_t seed) {
   bool pass = true;
   for (int blocked = 0; blocked < 2; ++blocked) {
-    for (int release = 0; release <= 3; release += 3) {
+    for (int shift = -4; shift <= 6; ++shift) {
       std::string run = std::string("relookup_context_sum, ") +
                         (blocked ? "granted after a held gather" : "granted at once") +
-                        ", release " + std::to_string(release);
-      Bench b(seed + uint64_t(blocked * 8 + release), "relookup_context_sum");
+                        ", context write at leaf " + (shift < 0 ? "" : "+") +
+                        std::to_string(shift);
+      Bench b(seed + uint64_t(blocked * 16 + shift + 4), "relookup_context_sum");
       Harness &h = b.h;
       b.warm_and_evict();
 
@@ -320,25 +321,44 @@ bool relookup_context_sum(uint64_t seed) {
 
       Context sum = b.ctx;
       sum.sum = true;
-      set_context(h, sum, 200);
-      h.run(uint64_t(release));
-      if (h.outstanding() != 1) h.fail(run + ": the D-setting walk ended before the context write");
-      h.hold_addrs.clear();
+      uint64_t leaf_at = 0;
+      auto release_leaf = [&] {
+        h.hold_addrs.clear();
+        leaf_at = h.cycle;
+        h.tick();
+        if (h.outstanding() != 0)
+          h.fail(run + ": leaf response not taken in cycle " + std::to_string(leaf_at));
+      };
+      if (shift < 0) {
+        set_context(h, sum, 200);
+        h.run(uint64_t(-shift - 1));
+        if (h.outstanding() != 1) h.fail(run + ": the D-setting walk ended early");
+        release_leaf();
+      } else if (shift == 0) {
+        h.context(sum);
+        release_leaf();
+      } else {
+        release_leaf();
+        h.run(uint64_t(shift - 1));
+        set_context(h, sum, 200);
+      }
+      if (int64_t(h.ctx_accept_cycle) - int64_t(leaf_at) != shift)
+        h.fail(run + ": context write accepted in cycle " + std::to_string(h.ctx_accept_cycle) +
+               ", leaf response in " + std::to_string(leaf_at));
+
       wait_record(h, st);
       if (old) expect_pa(h, old, 0, (kBlockPpn << 12) | 8, run + ", held gather");
       expect_record(h, st, Outcome::Complete, 0, 0, 0, run + ", store");
       expect_pa(h, st, 0, b.pa(kPage + 16), run + ", store");
       b.expect_d_once(run + ", store");
-      uint64_t setting = b.leaf_reads() - before;
 
       uint64_t later = b.leaf_reads();
       uint64_t walked = b.later_store(kPage + 24, run + ", later store");
       b.expect_d_once(run + ", later store");
-      std::printf("%s: %llu leaf reads from the store's walks, %llu from the D-setting walk "
-                  "on, later store %llu leaf reads and %llu memory requests\n",
+      std::printf("%s: %llu leaf reads before the D-setting walk, later store %llu leaf reads "
+                  "and %llu memory requests\n",
                   run.c_str(), (unsigned long long)(before - reads),
-                  (unsigned long long)setting, (unsigned long long)(b.leaf_reads() - later),
-                  (unsigned long long)walked);
+                  (unsigned long long)(b.leaf_reads() - later), (unsigned long long)walked);
       pass = finish(h, run) && pass;
     }
   }
