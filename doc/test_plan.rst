@@ -373,8 +373,10 @@ The findings are those of the design review, first and second review.
      - ``relookup_trap_race``
      - ``cov_flush``
    * - first review 12, a context write with the same satp and SUM toggled
-       lands while the D-setting walk waits for its leaf, so its fill is left
-       out and the leaf reads of a later store are printed
+       is accepted from four cycles before to six cycles after the leaf
+       response of the D-setting walk, and the leaf reads of a later store
+       are printed, because the walk's fill is left out when its generation
+       is no longer current
      - ``relookup_context_sum``
      - ``cov_switch_busy``
 
