@@ -218,6 +218,62 @@ Second review
        sends a record with outcome Flush.
      - ``review_store_after_trap``, ``trap_flush_window``
 
+Third review
+------------
+
+Two changes were reviewed against the documents in the same way: a granted
+miss tracker entry looks up the shared TLB again before its D-setting walk,
+and the ASID is reduced to the configured width at the context and fence
+ports instead of in each unit. The review found no fault in the design. It
+found three faults in the documents, which were corrected.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix, or reason for none
+     - test or run
+   * - 1
+     - As documented, only a store that matched an entry in a state other
+       than resolving or waiting set store intent. A store that joins a load's
+       entry in its resolve cycle, or while it waits, would leave the intent
+       clear. The grant then sends the entry back to look up the shared TLB
+       as a load, the lookup hits the D-clear copy, and the entry waits again
+       for ever.
+     - high
+     - The design sets store intent for a store that matches an entry in any
+       state, as both protocol models do. The architecture document now says
+       so, and that a granted entry always looks up as a store.
+     - ``relookup_join_resolving``, ``relookup_join_waiting``, the miss
+       tracker assertion that a granted entry has store intent
+   * - 2
+     - The interface promised that a later store to a page makes no memory
+       request after the D-setting fill. The fill is left out when the walk's
+       generation stopped being current (a SUM toggle in the window) or a
+       fence sweeps the shared TLB as it resolves, so one more walk follows.
+     - low
+     - The interface names the two cases. Nothing wrong is returned.
+     - ``relookup_context_sum``
+   * - 3
+     - A build with an eight-bit ASID on a hart that implements sixteen ASID
+       bits treats ASIDs 0x105 and 0x205 as one address space. Software that
+       switches between them without a fence gets the other space's
+       translations.
+     - high
+     - The configuration table states that ``asid_width`` must be at least
+       the number of ASID bits the hart implements. The fence port ignores
+       higher bits of rs2 as the privileged specification allows.
+     - ``asid_width_ports`` (bits above the width at both ports)
+
+A trap that races the D-setting walk of a younger store was also worked
+through. A store holds the grant only as the head entry, so no older
+instruction can trap after it. The nearest reachable case, a younger store
+whose walk is in flight as an older instruction traps, sets no D
+(``relookup_trap_race``).
+
 Protocol models
 ---------------
 
