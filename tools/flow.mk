@@ -73,14 +73,96 @@ $(SYN_DIR)/$(SYN_TOP).v: $(SYN_DIR)/files.f $(SYN_SDC) tools/synth.tcl $(shell c
 %/:
 	@mkdir -p $@
 
-# layout of the synthesized netlist under the stock flow
+# layout of the synthesized netlist under the stock flow, then the release checks
+# on the synthesized netlist before it and on the routed netlist after it
 
 PNR_DIR ?= $(SYN_DIR)/pnr
 PNR_CONFIG := syn/config.mk
 
-pnr: $(SYN_DIR)/$(SYN_TOP).v | $(PNR_DIR)/
-	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 1; }
+pnr: synth
+	@$(MAKE) --no-print-directory signoff-synth
+	@$(MAKE) --no-print-directory layout
+	@$(MAKE) --no-print-directory signoff-route
+	@echo "pnr: layout and release checks passed"
+
+layout: $(SYN_DIR)/$(SYN_TOP).v | $(PNR_DIR)/
+	@test -n "$(FLOW_HOME)" || { echo "layout: FLOW_HOME is not set"; exit 1; }
 	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
 	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(THREADS) \
 	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_DIR)/$(SYN_TOP).v CVT_ROOT=$(CURDIR) \
 	  WORK_HOME=$(CURDIR)/$(PNR_DIR)
+
+# release checks, each on the synthesized (synth) or the routed (route) netlist
+
+SIGNOFF_DIR ?= $(BUILD_DIR)/signoff
+ROUTED_NETLIST ?= $(PNR_DIR)/results/asap7/cvt/base/6_final.v
+NETLIST_synth = $(SYN_DIR)/$(SYN_TOP).v
+NETLIST_route = $(ROUTED_NETLIST)
+SIGNOFF_CHECKS := equiv netsim xreset
+
+.PHONY: layout signoff-synth signoff-route
+
+signoff-synth signoff-route: signoff-%: $(addsuffix -%,$(SIGNOFF_CHECKS))
+	@echo "signoff $*: equivalence, netlist tests and reset from unknown values passed"
+
+NEED_NETLIST = test -f "$(NETLIST_$*)" || { echo "no $* netlist at $(NETLIST_$*)"; exit 1; }
+SIGNOFF_MODELS = $(abspath $(RTL_PACKAGES) $(MACRO_MODELS) $(CELL_MODELS))
+
+# equivalence to the RTL as synthesized, with each macro compared at its pins
+EQ_STAGES ?= $(SYN_DIR)/stages
+EQ_BUDGET_S ?= 3600
+
+equiv-%: $(SYN_DIR)/files.f
+	@echo "equivalence of the $* netlist"
+	@$(NEED_NETLIST)
+	@EQ_THREADS=$(THREADS) EQ_BUDGET_S=$(EQ_BUDGET_S) tools/equiv.sh $(SIGNOFF_DIR)/$*/equiv \
+	  $(NETLIST_$*) $(EQ_STAGES) $(SYN_DIR)/files.f $(SYN_TOP) clk_i $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
+
+# netlist simulation with the platform's cell models and the macro models of syn/models
+CELL_MODEL_DIR = $(ASAP7_DIR)/verilog/stdcell
+CELL_MODELS = $(wildcard $(CELL_MODEL_DIR)/*_RVT_*.v) $(CELL_MODEL_DIR)/empty.v
+MACRO_MODELS = $(wildcard syn/models/*.v)
+RTL_PACKAGES = $(filter %_pkg.sv,$(shell cat $(RTL_LIST)))
+
+# every directed test of the top-level harness on seed 1, then the random test
+# with backpressure and misses on each seed
+NETSIM_SEEDS ?= 0 1 2 3
+
+netsim-%:
+	@echo "top-level tests on the $* netlist"
+	@$(NEED_NETLIST)
+	@rm -rf $(SIGNOFF_DIR)/$*/netsim/logs && mkdir -p $(SIGNOFF_DIR)/$*/netsim/logs
+	@printf '%s\n' $(SIGNOFF_MODELS) $(abspath dv/netlist/cvt_tb_top.sv $(NETLIST_$*)) \
+	  > $(SIGNOFF_DIR)/$*/netsim.f
+	@$(MAKE) --no-print-directory -C dv/tb netlist VERILATOR="$(SIM_VERILATE)" JOBS=$(THREADS) \
+	  BUILD=$(CURDIR)/$(SIGNOFF_DIR)/$*/netsim NETLIST_F=$(CURDIR)/$(SIGNOFF_DIR)/$*/netsim.f \
+	  > $(SIGNOFF_DIR)/$*/netsim_build.log 2>&1 \
+	  || { tail -n 40 $(SIGNOFF_DIR)/$*/netsim_build.log; echo "netlist testbench did not build"; exit 1; }
+	@bin=$(SIGNOFF_DIR)/$*/netsim/cvt_tb_netlist; logs=$(SIGNOFF_DIR)/$*/netsim/logs; \
+	directed=$$($$bin list | awk '$$1 !~ /^random/ {print $$1 ":1"}') && [ -n "$$directed" ] \
+	  || { echo "netsim: the harness lists no tests"; exit 1; }; \
+	tests="$$directed $(addprefix random:,$(NETSIM_SEEDS))"; \
+	passed=0; failed=0; \
+	for t in $$tests; do \
+	  log=$$logs/$${t%:*}_$${t#*:}.log; \
+	  if timeout 600 $$bin $${t%:*} --seed $${t#*:} > $$log 2>&1 && grep -q "^PASS" $$log; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); echo "FAIL $$t ($$log)"; tail -n 5 $$log; \
+	  fi; \
+	done; \
+	grep -h "^target" $$logs/*.log || true; \
+	echo "netsim $*: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ] && [ $$passed -gt 0 ]
+
+# four-state run from unknown registers and RAM words through reset into traffic
+xreset-%:
+	@echo "reset from unknown values on the $* netlist"
+	@$(NEED_NETLIST)
+	@mkdir -p $(SIGNOFF_DIR)/$*
+	@printf '%s\n' $(SIGNOFF_MODELS) $(abspath dv/netlist/cvt_reset_tb.sv $(NETLIST_$*)) \
+	  > $(SIGNOFF_DIR)/$*/xreset.f
+	@timeout 1800 $(SIM) -nospecify --timescale 1ns/1ps --top cvt_reset_tb -f $(SIGNOFF_DIR)/$*/xreset.f \
+	  > $(SIGNOFF_DIR)/$*/xreset.log 2>&1 && grep -q "^PASS" $(SIGNOFF_DIR)/$*/xreset.log \
+	  || { tail -n 20 $(SIGNOFF_DIR)/$*/xreset.log; echo "reset check of the $* netlist failed"; exit 1; }
+	@grep "^PASS" $(SIGNOFF_DIR)/$*/xreset.log
