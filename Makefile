@@ -93,6 +93,7 @@ include tools/flow.mk
 
 help:
 	@echo "targets: lint test elab coverage formal mutants model synth spike pnr clean"
+	@echo "layout and release checks: layout equiv-synth netsim-synth xreset-synth equiv-route netsim-route xreset-route"
 
 # lint
 

@@ -305,3 +305,64 @@ The four targets of the specification are measured by their own tests, which
 fail when a target is missed: ``throughput`` (resident throughput),
 ``miss_overlap`` (miss overlap), ``fence_bound`` (fence bound) and
 ``address_switch`` (address-space switch).
+
+Netlist checks
+--------------
+
+Three release checks run on the synthesized netlist before the layout and on
+the routed netlist after it, as part of ``make pnr``. Each can also be run
+alone on an existing netlist.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - check
+     - synthesized netlist
+     - routed netlist
+   * - equivalence to the RTL
+     - ``make equiv-synth``
+     - ``make equiv-route``
+   * - top-level tests
+     - ``make netsim-synth``
+     - ``make netsim-route``
+   * - reset from unknown values
+     - ``make xreset-synth``
+     - ``make xreset-route``
+
+The equivalence check proves the netlist equal to the RTL as synthesized, in
+which the RAM wrappers of ``syn/ram`` replace the RAM models. Each
+``fakeram_256x128`` and ``fakeregfile_64x64`` macro is compared at its pins
+against the wrapper's instance, so the check covers the logic around the
+macros but not their contents. Every power-up state of the netlist must act as
+some power-up state of the RTL, and an unknown value of the RTL may take any
+value, so the netlist must agree whichever it takes. Only a proof passes. A
+difference, an undecided result or a run past its time budget fails.
+
+The top-level testbench runs on the netlist through ``dv/netlist/cvt_tb_top.sv``,
+which takes the place of ``dv/tb/cvt_tb_top.sv`` and connects the netlist's
+flattened ports. The cell models are the platform's, and the macros are
+simulated by the models in ``syn/models``. The read data of a single-port
+macro in a write cycle, and of a register file read of the word written at the
+same edge, is unknown, because the macro libraries do not give it.
+Every directed test runs on seed 1, and ``random`` runs on seeds 0 to 3. Seeds
+1 to 3 stall the result, fault and memory request ports at random, and seed 2
+delays memory responses by 20 to 100 cycles.
+
+The reset check (``dv/netlist/cvt_reset_tb.sv``) simulates the netlist in four
+states, so every register and RAM word starts unknown. Every input but the
+clock and reset is unknown while ``rst_ni`` is held low for four cycles. After
+the release it sends a bare beat in the first cycle together with a context
+write to Sv39, then a two-beat gather over 16 pages that walks, and a gather
+that hits. The result port is stalled every third cycle, every memory read
+returns a 1 GiB leaf three cycles later, and a flush-all fence ends the run.
+The check fails when any of these holds:
+
+- a valid or ready output, or ``fence_ack_o``, is unknown in any cycle,
+- one of them is high during reset,
+- ``elem_ready_o``, ``ctx_ready_o``, ``fence_ready_o`` or ``mem_rsp_ready_o``
+  is not high in the first cycle after reset,
+- the tag or operation of a memory request, or the tag or outcome of a fault
+  record, is unknown while its valid is high,
+- an instruction ends with an outcome other than Complete, or a fault record
+  or the fence acknowledge does not arrive within 3,000 cycles.

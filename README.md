@@ -64,10 +64,10 @@ test plan in `doc/test_plan.rst`.
 | folder | contents |
 | --- | --- |
 | `rtl/` | the RTL, the file list `cvt.f` and the lint waivers |
-| `dv/` | the reference model, the top-level testbench, the unit testbenches of the fault unit, miss tracker, page walker and shared TLB, coverage, mutants, the Spike programs and case files |
+| `dv/` | the reference model, the top-level testbench, the unit testbenches of the fault unit, miss tracker, page walker and shared TLB, the netlist testbenches, coverage, mutants, the Spike programs and case files |
 | `formal/` | the formal proofs and their property checkers |
 | `model/` | the Murphi models of the miss, walk, fill and fence protocol |
-| `syn/` | constraints, the synthesis RAM wrappers and the layout settings |
+| `syn/` | constraints, the synthesis RAM wrappers, the simulation models of the RAM macros and the layout settings |
 | `doc/` | the specification and the design documents |
 | `tools/` | everything that names the synthesis, layout, simulation and equivalence tools, with their versions (`tools/README.rst`) |
 
@@ -82,7 +82,12 @@ make lint test elab
 and `.ci/run` installs what the checks need and runs it, followed by
 `make formal coverage spike mutants`. The other targets are `model` (the
 Murphi models, outside CI), `synth` (the full-size design at the slow corner)
-and `pnr` (layout under the stock OpenROAD flow scripts).
+and `pnr` (the release flow). `make pnr` synthesizes the design, runs the
+release checks on the synthesized netlist, places and routes it under the stock
+OpenROAD flow scripts, and runs the release checks again on the routed netlist.
+The release checks are the equivalence check against the RTL, the top-level
+tests on the netlist, and a four-state run from unknown values through reset
+(test plan, Netlist checks). `tools/README.rst` lists the target of each step.
 
 | target | what it runs |
 | --- | --- |
@@ -117,6 +122,9 @@ target named beside it. The targets are those of the requirements.
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +27.0 ps, no failing path, 199,138 cells with 35,202 registers, 4 `fakeram_256x128` and 16 `fakeregfile_64x64` macros | `make synth` |
 | five worst synthesis paths | none | all in the element front end, from `elem_i` to the next-page register `e0_next_q` (+27.0, +31.3, +35.3, +36.2, +63.7 ps) | `make synth` |
 | layout of the full-size design | every net routed, no DRC violation, no negative slack | every net routed, 0 router DRC and 0 antenna violations, worst setup slack +607 ps, worst hold slack +8.2 ps, 41,860 um2 at 50% utilization | `make pnr` |
+| equivalence of the netlists to the RTL, macros compared at their pins | routed netlist equal to its RTL | synthesized and routed netlists proved equivalent, 4,179 compare points and 20 macros | `make equiv-synth`, `make equiv-route` |
+| top-level tests on the netlists | one top-level test on the synthesized netlist | 28 directed tests on seed 1 and `random` on seeds 0 to 3 pass on the synthesized and on the routed netlist | `make netsim-synth`, `make netsim-route` |
+| reset from unknown values | every control output known after reset | every valid and ready output and the fence acknowledge known from reset through 60 cycles of traffic, on both netlists | `make xreset-synth`, `make xreset-route` |
 | line and branch coverage | 90% | lines 100.0% (344 of 344), branches 99.3% (424 of 427), 5 exclusions with reasons, 70 of 70 cover points | `make coverage` |
 | formal proofs | none | context control, page walker and miss tracker proved by induction, fault unit checked to a depth of 14 cycles | `make formal` |
 | mutants | 30, at most two waived | 26 killed, 2 proved equivalent with eqy, 2 waived as equivalent (reasons in the table) | `make mutants` |
@@ -131,10 +139,6 @@ are the project's own budget, because the requirements give none.
 
 ## Known issues
 
-- The release checks after layout were not run: the equivalence check of the
-  routed netlist against the RTL, a top-level test on the synthesized netlist,
-  and the check that the netlist leaves reset with every control output known
-  when started from unknown values.
 - The fault unit's formal check is bounded at 14 cycles. An induction proof
   did not close within the time limit.
 - The top-level testbench runs the default build and the build without
