@@ -95,6 +95,10 @@ module cvt_reset_tb
              rst_n, controls);
       $finish;
     end
+    if (cycle > MaxCycles) begin
+      $error("cycle %0d: the run did not end within %0d cycles", cycle, MaxCycles);
+      $finish;
+    end
     if (!rst_n && controls != '0) begin
       $error("cycle %0d: valid or ready output high in reset (%b)", cycle, controls);
       $finish;
@@ -175,10 +179,12 @@ module cvt_reset_tb
     return b;
   endfunction
 
+  // ready depends on state alone, so its value at the falling edge holds at the next rising edge
   task automatic send_beat(elem_req_t b);
     elem_valid = 1'b1;
     elem = b;
-    do step(); while (!elem_ready);
+    while (elem_ready !== 1'b1) step();
+    step();
     elem_valid = 1'b0;
     elem = '0;
   endtask
@@ -220,14 +226,7 @@ module cvt_reset_tb
     elem_valid = 1'b1;
     elem = beat(tag_t'(0), 1'b1, 64'h1000, 0);
     step();
-    ctx_valid = 1'b0;
-    ctx = '0;
-    if (!elem_ready) begin
-      elem_valid = 1'b1;
-      do step(); while (!elem_ready);
-    end
-    elem_valid = 1'b0;
-    elem = '0;
+    idle_inputs();
 
     // a gather that walks, then one that hits, with the result port stalled now and then
     fork
@@ -254,7 +253,8 @@ module cvt_reset_tb
 
     // flush-all fence
     fence_valid = 1'b1;
-    do step(); while (!fence_ready);
+    while (fence_ready !== 1'b1) step();
+    step();
     fence_valid = 1'b0;
     waited = 0;
     while (acks == 0 && waited < MaxCycles) begin
