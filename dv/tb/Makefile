@@ -41,8 +41,18 @@ $(OPTION_BINS): $(BUILD)/cvt_tb_%: $(SOURCES) $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_C
 	  -GHwAd=$(call option,$*,1) -GSv48=$(call option,$*,2) -GNapot=$(call option,$*,3) \
 	  -f rtl/cvt.f $(ROOT)/dv/tb/cvt_tb_top.sv $(PROPS) $(TB_CPP) -o $@
 
+# the harness around a netlist of the default build, from a list of absolute paths
+NETLIST_F ?=
+NETLIST_FILES = $(if $(NETLIST_F),$(shell cat $(NETLIST_F)))
+
+$(BUILD)/cvt_tb_netlist: $(NETLIST_F) $(NETLIST_FILES) $(TB_CPP) $(TB_HDR)
+	@test -n "$(NETLIST_F)" || { echo "netlist: NETLIST_F is not set"; exit 1; }
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) -CFLAGS -DTB_HW_AD=1 --Mdir $(BUILD)/obj_netlist \
+	  -f $(NETLIST_F) $(TB_CPP) -o $@
+
 ad: $(BUILD)/cvt_tb
 noad: $(BUILD)/cvt_tb_noad
+netlist: $(BUILD)/cvt_tb_netlist
 
 options: $(OPTION_BINS)
 
@@ -55,4 +65,4 @@ $(BUILD)/cvt_tb_asid8: $(SOURCES) $(ROOT)/dv/tb/cvt_tb_top.sv $(TB_CPP) $(TB_HDR
 
 asid8: $(BUILD)/cvt_tb_asid8
 
-.PHONY: all ad noad options asid8
+.PHONY: all ad noad options asid8 netlist
