@@ -82,15 +82,37 @@ PNR_CONFIG := syn/config.mk
 pnr: synth
 	@$(MAKE) --no-print-directory signoff-synth
 	@$(MAKE) --no-print-directory layout
+	@$(MAKE) --no-print-directory layout-report
 	@$(MAKE) --no-print-directory signoff-route
 	@echo "pnr: layout and release checks passed"
 
 layout: $(SYN_DIR)/$(SYN_TOP).v | $(PNR_DIR)/
 	@test -n "$(FLOW_HOME)" || { echo "layout: FLOW_HOME is not set"; exit 1; }
-	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) \
-	  OPENROAD_EXE=$$(command -v $(LAYPNR)) NUM_CORES=$(THREADS) \
-	  SYNTH_NETLIST_FILES=$(CURDIR)/$(SYN_DIR)/$(SYN_TOP).v CVT_ROOT=$(CURDIR) \
-	  WORK_HOME=$(CURDIR)/$(PNR_DIR)
+	cd $(PNR_DIR) && $(MAKE) -f $(FLOW_HOME)/Makefile $(PNR_VARS)
+
+PNR_VARS = DESIGN_CONFIG=$(CURDIR)/$(PNR_CONFIG) OPENROAD_EXE=$$(command -v $(LAYPNR)) \
+  NUM_CORES=$(THREADS) SYNTH_NETLIST_FILES=$(abspath $(SYN_DIR)/$(SYN_TOP).v) CVT_ROOT=$(CURDIR) \
+  WORK_HOME=$(abspath $(PNR_DIR))
+PNR_REPORTS = $(PNR_DIR)/reports/asap7/cvt/base
+PNR_LOGS = $(PNR_DIR)/logs/asap7/cvt/base
+
+# routing, router DRC, antennas and setup and hold at both corners of the finished layout
+layout-report:
+	@test -f $(PNR_REPORTS)/5_route_drc.rpt || { echo "layout-report: no router DRC report"; exit 1; }
+	@cd $(PNR_DIR) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(PNR_VARS) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/layout_report.tcl > $(abspath $(PNR_DIR))/layout_report.log 2>&1 \
+	  || { tail -n 20 $(PNR_DIR)/layout_report.log; echo "layout-report: timing run failed"; exit 1; }
+	@grep -h "^layout \|^Design area" $(PNR_DIR)/layout_report.log | tee $(PNR_DIR)/layout_summary.txt
+	@echo "router DRC violations $$(grep -c . $(PNR_REPORTS)/5_route_drc.rpt)"
+	@grep -h "antenna violations\|net violations" $(PNR_LOGS)/5_2_route.log | tail -n 2
+	@test $$(grep -c "worst slack" $(PNR_DIR)/layout_summary.txt) -eq 4 \
+	  || { echo "layout-report: slack lines missing"; exit 1; }
+	@grep -q "^layout unrouted nets 0$$" $(PNR_DIR)/layout_summary.txt \
+	  || { echo "layout-report: unrouted nets"; exit 1; }
+	@test ! -s $(PNR_REPORTS)/5_route_drc.rpt || { echo "layout-report: router DRC violations"; exit 1; }
+	@! grep "worst slack -" $(PNR_DIR)/layout_summary.txt || { echo "layout-report: negative slack"; exit 1; }
+	@! grep -h "Found [1-9][0-9]* \(antenna\|net\|pin\) violations" $(PNR_LOGS)/5_2_route.log \
+	  || { echo "layout-report: antenna violations"; exit 1; }
 
 # release checks, each on the synthesized (synth) or the routed (route) netlist
 
@@ -100,7 +122,7 @@ NETLIST_synth = $(SYN_DIR)/$(SYN_TOP).v
 NETLIST_route = $(ROUTED_NETLIST)
 SIGNOFF_CHECKS := equiv netsim xreset
 
-.PHONY: layout signoff-synth signoff-route
+.PHONY: layout layout-report signoff-synth signoff-route
 
 signoff-synth signoff-route: signoff-%: $(addsuffix -%,$(SIGNOFF_CHECKS))
 	@echo "signoff $*: equivalence, netlist tests and reset from unknown values passed"
