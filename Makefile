@@ -54,7 +54,7 @@ TEST_CMD_stlb = for seed in 1 2 3 4; do \
   $(SIM) -f dv/stlb/stlb.f --top tb_stlb --seed $$seed +seed=$$seed || exit 1; done
 
 # top-level testbench: every directed test, the targets, random seeds and the case replays
-TEST_BUILD_top = mkdir -p $(CURDIR)/$(TEST_OUT)/top && $(MAKE) -C dv/tb VERILATOR="$(SIM_VERILATE)" \
+TEST_BUILD_top = mkdir -p $(CURDIR)/$(TEST_OUT)/top && $(MAKE) -C dv/tb -j $(TEST_JOBS) VERILATOR="$(SIM_VERILATE)" \
   BUILD=$(CURDIR)/$(TEST_OUT)/top JOBS=$(TEST_JOBS)
 TEST_CMD_top = TB_BIN=$(TEST_OUT)/top dv/tb/run_tests.sh $(TEST_JOBS)
 
