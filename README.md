@@ -9,6 +9,11 @@ lowest faulting element, and a fault-only-first load trims vl instead of
 trapping past element 0. The block is written in SystemVerilog for one clock of
 333 MHz on ASAP7.
 
+This is release 1.0. Every feature of the requirements is built, every
+target is met, and the release flow (`make pnr`) closes on the full-size
+design. The checks that ran for this release, and those that did not, are
+listed under Sign-off.
+
 ```
  element port                                          context    fence
       |                                                   |         |
@@ -108,8 +113,8 @@ Spike.
 
 ## Measured results
 
-Every figure below was measured on the design as it stands, by the make
-target named beside it. The targets are those of the requirements.
+Every figure below was measured on the released RTL by the make target named
+beside it. The targets are those of the requirements.
 
 | figure | requirement | measured | target |
 | --- | --- | --- | --- |
@@ -119,52 +124,84 @@ target named beside it. The targets are those of the requirements.
 | address-space switch | at most 4 cycles of lost issue | 0 cycles | `make test` |
 | single-beat instructions | none | 3.980 elements a cycle | `make test` |
 | 2 MiB page, eight 4 KiB frames a beat | none | 3.976 elements a cycle | `make test` |
-| synthesis, slow corner, 3.0 ns | no negative slack | worst slack +27.0 ps, no failing path, 199,138 cells with 35,202 registers, 4 `fakeram_256x128` and 16 `fakeregfile_64x64` macros | `make synth` |
-| five worst synthesis paths | none | all in the element front end, from `elem_i` to the next-page register `e0_next_q` (+27.0, +31.3, +35.3, +36.2, +63.7 ps) | `make synth` |
-| layout of the full-size design | every net routed, no DRC violation, no negative slack | every net routed, 0 router DRC and 0 antenna violations, worst setup slack +607 ps, worst hold slack +8.2 ps, 41,860 um2 at 50% utilization | `make pnr` |
-| equivalence of the netlists to the RTL, macros compared at their pins | routed netlist equal to its RTL | synthesized and routed netlists proved equivalent, 4,179 compare points and 20 macros | `make equiv-synth`, `make equiv-route` |
-| top-level tests on the netlists | one top-level test on the synthesized netlist | 28 directed tests on seed 1 and `random` on seeds 0 to 3 pass on the synthesized and on the routed netlist | `make netsim-synth`, `make netsim-route` |
-| reset from unknown values | every control output known after reset | every valid and ready output and the fence acknowledge known from reset through 60 cycles of traffic, on both netlists | `make xreset-synth`, `make xreset-route` |
-| line and branch coverage | 90% | lines 100.0% (344 of 344), branches 99.8% (426 of 427), 5 exclusions with reasons, 70 of 70 cover points | `make coverage` |
-| formal proofs | none | context control, page walker, miss tracker and fault unit proved by induction, the fence invariant over four units proved by induction | `make formal` |
+| tests | every test passes | 4 unit testbenches and 128 top-level runs on six builds | `make test` |
+| synthesis, slow corner, 3.0 ns | no negative slack | worst slack +27.9 ps, no failing path, 199,338 cells with 35,202 registers, 4 `fakeram_256x128` and 16 `fakeregfile_64x64` macros | `make synth` |
+| five worst synthesis paths | none | all in the element front end, from `elem_i` to the next-page register `e0_next_q` (+27.9, +30.1, +31.5, +33.9, +35.3 ps) | `make synth` |
+| layout of the full-size design | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, 0 router DRC and 0 antenna violations, 42,136 um2 at 50% utilization | `make pnr` (`layout-report`) |
+| setup and hold slack after layout | no negative slack | slow corner (WC): setup +714.7 ps, hold +65.9 ps; fast corner (BC): setup +1,430.3 ps, hold +5.6 ps | `make pnr` (`layout-report`) |
+| equivalence to the RTL, macros compared at their pins | routed netlist equal to its RTL | the synthesized and the routed netlist each proved equivalent, 4,179 compare points with no difference and the 20 macros compared at their pins | `make pnr` (`equiv-synth`, `equiv-route`) |
+| top-level tests on the netlists | one top-level test on the synthesized netlist | 36 directed tests on seed 1 and `random` on seeds 0 to 3 pass on the synthesized and on the routed netlist, with the four targets measured as above | `make pnr` (`netsim-synth`, `netsim-route`) |
+| reset from unknown values | every control output known after reset | every valid and ready output and the fence acknowledge low in reset and known through 60 cycles of traffic after it, on the synthesized and on the routed netlist | `make pnr` (`xreset-synth`, `xreset-route`) |
+| line and branch coverage | 90% | lines 100.0% (352 of 352), branches 100.0% (448 of 448), 6 exclusions with reasons, 70 of 70 cover points | `make coverage` |
+| formal proofs | at small sizes, a bounded proof states its depth | all five proved unbounded: context control (k-induction), page walker (PDR), miss tracker (k-induction), fault unit (k-induction, depth 8), and the fence invariant over the miss tracker, page walker and both TLBs (k-induction, depth 4); both cover runs reach every cover point | `make formal` |
 | mutants | 30, at most two waived | 26 killed, 2 proved equivalent with eqy, 2 waived as equivalent (reasons in the table) | `make mutants` |
 | Spike check | none | 3 programs, 48 vector instructions, cause, tval and vstart equal | `make spike` |
-| protocol models | each run under five minutes | 4 runs, no error (14.5 million states in the largest) | `make model` |
+| protocol models | each run under five minutes | 4 runs, no error (14.65 million states and 81 s in the largest) | `make model` |
 
 The synthesis slacks take ideal clocks and estimate wires from fan-out. The
-layout figures come from the stock flow's final report, with the WC and BC
-corners set in `syn/config.mk` and the port delays of `syn/cvt_top.sdc`
-(600 ps maximum and 60 ps or 100 ps minimum at every port). The port delays
-are the project's own budget, because the requirements give none.
+layout figures come from the finished layout with the WC and BC corners of
+`syn/config.mk`, the extracted parasitics and the port delays of
+`syn/cvt_top.sdc` (600 ps maximum and 60 ps or 100 ps minimum at every port).
+The port delays are the project's own budget, because the requirements give
+none.
+
+## Sign-off
+
+These steps ran on the released RTL: lint, elaboration, the unit and
+top-level tests, coverage, the formal proofs, the mutants, the Spike check and
+the protocol models, and `make pnr`, which is synthesis, the layout with its
+report at both corners, the equivalence check of the synthesized and of the
+routed netlist against the RTL, the top-level tests on both netlists, and the
+four-state reset check on both netlists.
+
+These steps did not run. No DRC deck beyond the router's own check is
+available for ASAP7 here, so no separate DRC or LVS was run on the GDS. The
+netlist tests use zero-delay cell models, so hold and clock skew rest on the
+timing analysis alone. No power analysis was made.
 
 ## Known issues
 
-- The fault unit's formal check is bounded at 14 cycles. An induction proof
-  did not close within the time limit.
-- One branch arm of the element front end is reached by no test in any
-  build, and no test has yet been written for it.
-- A walk that returns a D-clear translation fills the shared TLB without
-  keeping the way, so the fill after the granted walk that sets D can land in
-  another way. The stale copy then costs one more walk for the next store to
-  that page. Nothing wrong is returned. The top-level test
-  `store_walk_count_cold` fails on it.
-- ASID bits above the configured width are not yet ignored at the context
-  and fence ports. On a build with an eight-bit ASID, an ASID fence that
-  agrees with the address space only in the low eight bits can leave its
-  non-global translations in use, and a translation from before the fence is
-  then returned after the acknowledge. The top-level test `asid_width_ports`
-  fails on it. Every shipped build has a 16-bit ASID.
 - Two limitations follow from the requirements. A beat that touches more than
   four 4 KiB frames of one superpage takes two cycles (3.976 elements a cycle
   for eight frames of a 2 MiB page), and single-beat instructions are held to
   3.980 elements a cycle by four tags. A fault record is offered in the cycle
   after its last result group.
+- The hold slack at the fast corner is +5.6 ps after layout, and the tightest
+  synthesis path (element port to the next-page register) has 27.9 ps to
+  spare against the project's input delay budget. Both are positive but thin.
+- The equivalence check proves a correct netlist in minutes, but a netlist
+  with a planted fault ended undecided at its time budget rather than with a
+  counterexample. A real mismatch therefore fails `make pnr` only after the
+  budget (3,600 s) and gives no trace to debug from.
+- The four-state reset check drives one traffic sequence after reset (a walk,
+  a hit, backpressure and a flush-all fence), not every reachable state.
 - The Spike build has no Svadu and traps a misaligned element before
   translation, so A and D updates and single elements that straddle two pages
   are checked by the top-level testbench only. Spike gives no cause or tval
   for a trim, so the programs read them back with a scalar load.
 - The element front end, the vector TLB and the context control have no
   testbench of their own. They are tested through the top level.
+- No top-level test offers a fence while another is in progress, so the fence
+  port's backpressure is checked only by the context control proof and the
+  port assertions of `cvt_top`.
+- The result port assertions of `cvt_top` do not catch two lanes of one group
+  that carry the same element index. The reference model does.
+- The fence invariant proof covers fills and delivered results, but not that
+  the mark cycle's invalidation and the shared TLB clear remove every covered
+  entry written before the mark, nor vector TLB hits. Those rest on the
+  protocol models and the fence tests.
+- Progress is not proved formally. That every element is answered within a
+  bound rests on the testbench's cycle watchdogs and the liveness run of the
+  protocol model.
+- The fault unit proof does not check which lanes are squashed. A lane
+  squashed with no fault or flush behind it is left to simulation. Its checker
+  is bound for eight-lane builds only.
+- A D-setting fill replaces the D-clear copy of its page because a granted
+  entry looks up the shared TLB again, and the lookup finds that copy only
+  because a fill is written in the cycle after it is taken. No assertion
+  guards that timing.
+- The test of a context write that the build does not support accepts any
+  design assertion in its window as the expected one.
 - The Murphi models leave out global pages, superpages, the virtual-address
   fence forms and page-table faults other than a failed release check
   (`model/README.rst`).
@@ -172,5 +209,3 @@ are the project's own budget, because the requirements give none.
   after a fence that follows a software change of its PTE. The store may then
   fault under the new PTE and leave D set in the old one
   (`doc/interface.rst`, Protocol model results).
-- The tightest synthesis path is the element port input to the next-page
-  register, with 27 ps to spare against the project's input delay budget.
