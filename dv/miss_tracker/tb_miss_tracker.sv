@@ -943,6 +943,19 @@ module tb_miss_tracker;
   // A load resolves a d-clear page from the shared tlb and the entry waits. A second lookup
   // follows at every offset, so it meets the entry while it resolves, in the cycle in which it
   // would be freed and after it.
+  // a readable, writable page with A set and D clear for the current generation
+  function automatic page_t writable_clean_page();
+    page_t page;
+    page.kind   = ResOk;
+    page.x      = '0;
+    page.x.ppn  = ppn_t'(rnd(32'hffff_ffff));
+    page.x.r    = 1;
+    page.x.w    = 1;
+    page.x.u    = gen_ctx[cur_gen].priv == PrivU;
+    page.x.a    = 1;
+    return page;
+  endfunction
+
   task automatic directed_dclear();
     knobs_t knobs;
     knobs                 = base_knobs("directed", 0);
@@ -965,13 +978,7 @@ module tb_miss_tracker;
         asid          = gen_ctx[cur_gen].asid;
         vpn           = vpn_t'({asid, 12'h800}) + vpn_t'(second * 16 + offset);
         key           = {asid, vpn};
-        page.kind     = ResOk;
-        page.x        = '0;
-        page.x.ppn    = ppn_t'(rnd(32'hffff_ffff));
-        page.x.r      = 1;
-        page.x.w      = 1;
-        page.x.u      = gen_ctx[cur_gen].priv == PrivU;
-        page.x.a      = 1;
+        page          = writable_clean_page();
         pages[key]    = page;
         stlb_mem[key] = '{x: page.x, way: way_t'(rnd(4))};
         force_lookup(vpn, 0);
@@ -1009,13 +1016,7 @@ module tb_miss_tracker;
       asid        = gen_ctx[cur_gen].asid;
       vpn         = vpn_t'({asid, 12'hc00}) + vpn_t'(variant);
       key         = {asid, vpn};
-      page.kind   = ResOk;
-      page.x      = '0;
-      page.x.ppn  = ppn_t'(rnd(32'hffff_ffff));
-      page.x.r    = 1;
-      page.x.w    = 1;
-      page.x.u    = gen_ctx[cur_gen].priv == PrivU;
-      page.x.a    = 1;
+      page        = writable_clean_page();
       pages[key]  = page;
       stlb_mem.delete(key);
       if (variant == 0) begin
