@@ -1,0 +1,10 @@
+rtl/cvt_pkg.sv
+rtl/cvt_lsu_pkg.sv
+rtl/cvt_lsu_databuf.sv
+rtl/cvt_lsu_queue.sv
+rtl/cvt_lsu_operand.sv
+rtl/cvt_lsu_agu.sv
+rtl/cvt_lsu_issue.sv
+rtl/cvt_lsu_store.sv
+rtl/cvt_lsu_load.sv
+rtl/cvt_lsu_top.sv
