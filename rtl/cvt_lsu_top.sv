@@ -389,4 +389,243 @@ module cvt_lsu_top
       .rf_rd_data_o (rf_rd_data)
   );
 
+`ifndef SYNTHESIS
+  // the assertions take the asynchronous reset as their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+  localparam int unsigned SeqW = 8;
+
+  logic instr_take;
+  logic cpl_take;
+  logic opreq_take;
+  logic opdata_take;
+  logic rfwr_take;
+  logic elem_take;
+  logic mem_req_take;
+  logic mem_rsp_take;
+
+  assign instr_take   = instr_valid_i && instr_ready_o;
+  assign cpl_take     = cpl_valid_o && cpl_ready_i;
+  assign opreq_take   = opreq_valid_o && opreq_ready_i;
+  assign opdata_take  = opdata_valid_i && opdata_ready_o;
+  assign rfwr_take    = rfwr_valid_o && rfwr_ready_i;
+  assign elem_take    = elem_valid_o && elem_ready_i;
+  assign mem_req_take = mem_req_valid_o && mem_req_ready_i;
+  assign mem_rsp_take = mem_rsp_valid_i && mem_rsp_ready_o;
+
+  // instructions seen at the ports
+  logic [LsuSlots-1:0]           tag_open_q;
+  logic [LsuSlots-1:0]           tag_committed_q;
+  logic [LsuSlots-1:0]           tag_killed_q;
+  logic [LsuSlots-1:0][SeqW-1:0] tag_seq_q;
+  logic [    SeqW-1:0]           seq_q;
+  logic [LsuSlots-1:0]           kill_set;
+  logic [LsuSlots-1:0]           commit_older;
+  logic                          cpl_held_q;
+  logic                          rfwr_held_q;
+  logic [ MaxLids-1:0]           lid_busy_q;
+
+  always_comb begin
+    kill_set     = '0;
+    commit_older = '0;
+    for (int t = 0; t < LsuSlots; t++) begin
+      kill_set[t] = kill_valid_i && tag_open_q[t] &&
+          (tag_seq_q[t] - tag_seq_q[kill_tag_i]) < SeqW'(LsuSlots);
+      commit_older[t] = tag_open_q[t] && !tag_committed_q[t] && !tag_killed_q[t] &&
+          t != int'(commit_tag_i) &&
+          (tag_seq_q[commit_tag_i] - tag_seq_q[t]) < SeqW'(LsuSlots);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_open_q      <= '0;
+      tag_committed_q <= '0;
+      tag_killed_q    <= '0;
+      tag_seq_q       <= '0;
+      seq_q           <= '0;
+      cpl_held_q      <= 1'b0;
+      rfwr_held_q     <= 1'b0;
+      lid_busy_q      <= '0;
+    end else begin
+      cpl_held_q  <= cpl_valid_o && !cpl_ready_i;
+      rfwr_held_q <= rfwr_valid_o && !rfwr_ready_i;
+      if (commit_valid_i) begin
+        tag_committed_q[commit_tag_i] <= 1'b1;
+      end
+      tag_killed_q <= tag_killed_q | kill_set;
+      if (cpl_take) begin
+        tag_open_q[cpl_o.tag] <= 1'b0;
+      end
+      if (instr_take) begin
+        tag_open_q[instr_tag_o]      <= 1'b1;
+        tag_committed_q[instr_tag_o] <= 1'b0;
+        tag_killed_q[instr_tag_o]    <= 1'b0;
+        tag_seq_q[instr_tag_o]       <= seq_q;
+        seq_q                        <= seq_q + 1'b1;
+      end
+      if (mem_req_take && !mem_req_o.store) begin
+        lid_busy_q[mem_req_o.lid] <= 1'b1;
+      end
+      if (mem_rsp_take) begin
+        lid_busy_q[mem_rsp_i.lid] <= 1'b0;
+      end
+    end
+  end
+
+  // inputs held until taken
+  instr_held_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      instr_valid_i && !instr_ready_o |=> instr_valid_i && $stable(
+      instr_i
+  ))
+  else $error("cvt_lsu_top: instruction dropped or changed before it was taken");
+
+  opdata_held_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      opdata_valid_i && !opdata_ready_o |=> opdata_valid_i && $stable(
+      opdata_i
+  ))
+  else $error("cvt_lsu_top: operand data dropped or changed before it was taken");
+
+  result_held_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      result_valid_i && !result_ready_o |=> result_valid_i && $stable(
+      result_i
+  ))
+  else $error("cvt_lsu_top: result group dropped or changed before it was taken");
+
+  fault_held_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      fault_valid_i && !fault_ready_o |=> fault_valid_i && $stable(
+      fault_i
+  ))
+  else $error("cvt_lsu_top: fault record dropped or changed before it was taken");
+
+  mem_rsp_held_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_rsp_valid_i && !mem_rsp_ready_o |=> mem_rsp_valid_i && $stable(
+      mem_rsp_i
+  ))
+  else $error("cvt_lsu_top: memory response dropped or changed before it was taken");
+
+  // outputs held until taken
+  cpl_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cpl_valid_o && !cpl_ready_i |=> cpl_valid_o && $stable(
+      cpl_o
+  ))
+  else $error("cvt_lsu_top: completion record dropped or changed before it was taken");
+
+  opreq_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      opreq_valid_o && !opreq_ready_i |=> opreq_valid_o && $stable(
+      opreq_o
+  ))
+  else $error("cvt_lsu_top: operand request dropped or changed before it was taken");
+
+  rfwr_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rfwr_valid_o && !rfwr_ready_i |=> rfwr_valid_o && $stable(
+      rfwr_o
+  ))
+  else $error("cvt_lsu_top: register write dropped or changed before it was taken");
+
+  elem_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      elem_valid_o && !elem_ready_i |=> elem_valid_o && $stable(
+      elem_o
+  ))
+  else $error("cvt_lsu_top: element beat dropped or changed before it was taken");
+
+  mem_req_held_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_valid_o && !mem_req_ready_i |=> mem_req_valid_o && $stable(
+      mem_req_o
+  ))
+  else $error("cvt_lsu_top: memory request dropped or changed before it was taken");
+
+  // quiet in reset
+  reset_quiet_a :
+  assert property (@(posedge clk_i) !rst_ni |->
+      !instr_ready_o && !cpl_valid_o && !opreq_valid_o && !opdata_ready_o && !rfwr_valid_o &&
+      !elem_valid_o && !result_ready_o && !fault_ready_o && !mem_req_valid_o &&
+      !mem_rsp_ready_o && !pmp_valid_o && ord_pending_o == '0)
+  else $error("cvt_lsu_top: valid or ready output high in reset");
+
+  // legal encodings
+  instr_legal_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      instr_valid_i |->
+      ((32'(instr_i.nf) + 1) << instr_i.emul) <= GroupRegs &&
+      32'(instr_i.evl) * (32'(instr_i.nf) + 1) <= 32'(1 << ElemIdxW) &&
+      (32'(instr_i.evl) << instr_i.eew) <= (VlenBytes << instr_i.emul) &&
+      (instr_i.form inside {FormUnit, FormStrided} ||
+       (32'(instr_i.evl) << instr_i.idx_eew) <= (VlenBytes << instr_i.idx_emul)) &&
+      !(instr_i.fof && (instr_i.store || instr_i.form != FormUnit)))
+  else $error("cvt_lsu_top: illegal instruction encoding");
+
+  // commit and kill
+  commit_legal_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_valid_i |-> tag_open_q[commit_tag_i] && !tag_committed_q[commit_tag_i] &&
+      !tag_killed_q[commit_tag_i] && commit_older == '0)
+  else $error("cvt_lsu_top: commit of tag %0d out of program order", commit_tag_i);
+
+  kill_legal_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      kill_valid_i |-> tag_open_q[kill_tag_i] && !tag_committed_q[kill_tag_i] &&
+      !tag_killed_q[kill_tag_i] && !(commit_valid_i && commit_tag_i == kill_tag_i))
+  else $error("cvt_lsu_top: kill of tag %0d, which is committed or not in flight", kill_tag_i);
+
+  // records and writes only for live instructions
+  cpl_live_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cpl_valid_o && !cpl_held_q |-> tag_open_q[cpl_o.tag] && !tag_killed_q[cpl_o.tag])
+  else
+    $error(
+        "cvt_lsu_top: completion record for tag %0d, which is killed or not in flight", cpl_o.tag
+    );
+
+  rfwr_live_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rfwr_valid_o && !rfwr_held_q |-> tag_open_q[rfwr_o.tag] && !tag_killed_q[rfwr_o.tag])
+  else
+    $error("cvt_lsu_top: register write for tag %0d, which is killed or not in flight", rfwr_o.tag);
+
+  // no store translation before commit
+  store_commit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      elem_valid_o && elem_o.store |-> tag_committed_q[elem_o.tag])
+  else $error("cvt_lsu_top: store beat of tag %0d before its commit", elem_o.tag);
+
+  // load identifiers
+  lid_unique_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_take && !mem_req_o.store |-> !lid_busy_q[mem_req_o.lid])
+  else $error("cvt_lsu_top: load identifier %0d reused while outstanding", mem_req_o.lid);
+
+  lid_known_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_rsp_valid_i |-> lid_busy_q[mem_rsp_i.lid])
+  else
+    $error(
+        "cvt_lsu_top: response for load identifier %0d, which is not outstanding", mem_rsp_i.lid
+    );
+
+  // operand data only against requests
+  logic [5:0] op_out_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_out_q <= '0;
+    end else begin
+      op_out_q <= op_out_q + 6'(opreq_take) - 6'(opdata_take);
+    end
+  end
+
+  opdata_known_m :
+  assume property (@(posedge clk_i) disable iff (!rst_ni) opdata_valid_i |-> op_out_q != '0)
+  else $error("cvt_lsu_top: operand data with no request outstanding");
+  /* verilator lint_on SYNCASYNCNET */
+`endif
+
 endmodule
