@@ -25,6 +25,11 @@ BUILD_WRAPPER := syn/cvt_build.sv
 LINT_WAIVERS := rtl/lint.vlt
 SLANG_WAIVERS := rtl/lint_slang.f
 
+# the vector load-store unit, a block of its own beside the translation unit
+LSU_LIST := $(RTL_DIR)/cvt_lsu.f
+LSU_TOP := cvt_lsu_top
+LSU_LINT_WAIVERS := rtl/lint_lsu.vlt
+
 # test lists
 #
 # Every name N in TEST_UNITS or TEST_TOP runs the command TEST_CMD_N from the
@@ -98,8 +103,19 @@ help:
 
 # lint
 
-lint: $(addprefix lint-,$(BUILDS))
-	@echo "lint: $(words $(BUILDS)) builds clean"
+lint: $(addprefix lint-,$(BUILDS)) lint-lsu
+	@echo "lint: $(words $(BUILDS)) builds and the load-store unit clean"
+
+lint-lsu:
+	@mkdir -p $(CI_DIR)/lint
+	@echo "lint lsu (verilator)"
+	@$(VERILATOR) --lint-only -Wall --top-module $(LSU_TOP) $(LSU_LINT_WAIVERS) -f $(LSU_LIST) \
+	  > $(CI_DIR)/lint/verilator_lsu.log 2>&1 \
+	  || { cat $(CI_DIR)/lint/verilator_lsu.log; exit 1; }
+	@echo "lint lsu (slang)"
+	@$(SLANG) --top $(LSU_TOP) -Wextra -Werror --error-limit 0 -f $(SLANG_WAIVERS) -f $(LSU_LIST) \
+	  > $(CI_DIR)/lint/slang_lsu.log 2>&1 \
+	  || { cat $(CI_DIR)/lint/slang_lsu.log; exit 1; }
 
 lint-%:
 	@mkdir -p $(CI_DIR)/lint
