@@ -16,8 +16,14 @@ ELAB_RULES := --rules chip --no-latches
 
 .PHONY: elab synth synth-report pnr
 
-elab: $(addprefix elab-,$(BUILDS))
-	@echo "elab: $(words $(BUILDS)) builds clean"
+elab: $(addprefix elab-,$(BUILDS)) elab-lsu
+	@echo "elab: $(words $(BUILDS)) builds and the load-store unit clean"
+
+elab-lsu:
+	@mkdir -p $(ELAB_DIR)
+	@echo "elab lsu"
+	@$(GATESYN) lint --top $(LSU_TOP) $(ELAB_RULES) -f $(LSU_LIST) > $(ELAB_DIR)/lsu.log 2>&1 \
+	  || { cat $(ELAB_DIR)/lsu.log; exit 1; }
 
 elab-default:
 	@mkdir -p $(ELAB_DIR)
