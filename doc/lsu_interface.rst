@@ -453,10 +453,10 @@ Every other field of a ``FormUnit`` instruction lies in a page whose leader
 was translated, and its physical address is the leader's physical page
 (``pa``, or ``pa2`` for the leader's second part) with the field's page
 offset. The lowest faulting field of such an instruction is therefore always
-a leader. For example, a load with S = 8 and ``base`` 0x1ffc sends field 0
-(0x1ffc to 0x2003) as the leader of pages 0x1000 and 0x2000 and no further
-field up to 0x2ff8. With field 0 masked off, field 1 leads page 0x2000 and
-page 0x1000 has no leader.
+a leader. For example, a load of 16 fields with S = 8 and ``base`` 0x1ffc
+sends field 0 alone (0x1ffc to 0x2003), which leads pages 0x1000 and 0x2000.
+With field 0 masked off, field 1 (0x2004) leads page 0x2000 and is the only
+field sent, and page 0x1000 has no leader.
 
 A store sends no beat before it is committed. An instruction with no active
 field (``evl`` 0, ``vstart`` at or above ``evl``, or every segment masked
@@ -656,9 +656,12 @@ The core must also keep these rules for commit:
 #. Commits come in program order. A store must be committed before it sends
    anything. A load may be committed or not, and commit only forbids its
    kill.
-#. An instruction is committed only when no older instruction can trap or be
-   killed. For an older instruction of this block that means its completion
-   record has been taken with outcome Complete or Trim.
+#. An instruction is committed only when the core knows that no older
+   instruction will trap or be killed. An older instruction of this block
+   can trap until its completion record is taken. A store committed while an
+   older instruction still traps is performed anyway, or gets outcome Flush
+   and is never performed. A testbench that injects no fault and no kill may
+   commit at once, as the performance targets do.
 
 Commit and kill
 ---------------
@@ -673,9 +676,9 @@ name an instruction from the cycle after its acceptance until it retires.
 A commit or kill that names no instruction in flight, a kill of a committed
 instruction, and a second commit of one instruction are protocol
 violations. The core must not commit or kill a retired instruction, because
-its tag may already belong to a new one. An instruction accepted in the cycle of a kill is
-not killed by it, so the core must not offer a wrong-path instruction in
-that cycle.
+its tag may already belong to a new one. An instruction accepted in the
+cycle of a kill is not killed by it, so the core must not offer a wrong-path
+instruction in that cycle.
 
 A kill stops every killed instruction.
 
@@ -761,9 +764,9 @@ in a cycle after all of these have happened:
 #. for a store, every memory write it made has been accepted.
 
 No beat, memory request or register write of the instruction is offered
-after its completion record has been offered. A trap is therefore never reported while the
-translation unit can still flush in its name, and no register of a finished
-instruction is written later.
+after its completion record has been offered. A trap is therefore never
+reported while the translation unit can still flush in its name, and no
+register of a finished instruction is written later.
 
 Outcome Flush is given when the translation record has outcome Flush,
 whatever else the block found. It names an instruction younger than a
@@ -847,12 +850,13 @@ Effect on memory and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Let k be the reported field, or the end of the instruction when it
-completes. A store writes every byte of every active field below k exactly
-once, including the fields of the faulting segment below k, and writes no
-other byte. A load writes the correct memory value into every body byte of
-every active field below k. The vector specification, section Vector Load/Store
-Segment Instructions, allows a subset of the faulting segment to be
-performed, and this block performs exactly the fields below k.
+completes. A store writes every active field below k exactly once,
+including the fields of the faulting segment below k, and writes no other
+byte. A load writes into every body byte of every active field below k the
+value left by every older store in program order and by no younger one. The
+vector specification, section Vector Load/Store Segment Instructions, allows
+a subset of the faulting segment to be performed, and this block performs
+exactly the fields below k.
 
 A load may write body bytes of fields at or above k with any value, as the
 vector specification allows past a trap and past a trim, but never after its
@@ -985,6 +989,8 @@ Concurrent requests
        falls
    * - a response error and a PMP deny in one instruction
      - the lower field is reported, and within one field the first part
+   * - two load responses in any order
+     - each is matched to its request by its identifier
 
 Reset
 -----
