@@ -418,7 +418,8 @@ Chaco-VTLB interface specification, sections Element port, Address
 generator obligations, Result port and Fault port. The block keeps every
 address generator obligation. It takes results and fault records in the
 order they are sent, and ``result_ready_o`` and ``fault_ready_o`` may be low
-in any cycle.
+in any cycle. The context and fence ports of the translation unit are driven
+by the core, not by this block.
 
 .. list-table:: Element beat fields as sent
    :header-rows: 1
@@ -903,6 +904,10 @@ or above a reported fault, may be left unwritten. Rows may be written in any
 order, and no row is written after the completion record is offered.
 ``rfwr_ready_i`` may be low in any cycle. Stores make no register writes.
 
+Loads run before their commit, so a load that is later killed may already
+have written rows. The core must direct register writes to storage that a
+kill discards, such as renamed registers.
+
 Tags
 ----
 
@@ -1023,9 +1028,9 @@ Performance targets
 No latency is promised at any port beyond the targets. Unless a target
 states otherwise, they are measured with Chaco-VTLB connected and every page
 resident, a memory port that is always ready and answers every load after a
-fixed latency of 6 cycles (a data cache hit; 20 cycles where stated), counted
-from the acceptance cycle of the request to the cycle its response is
-offered, register file and operand ports that are always ready with operand
+fixed latency of 6 cycles (a data cache hit, or 20 cycles where stated),
+counted from the acceptance cycle of the request to the cycle its response
+is offered, register file and operand ports that are always ready with operand
 data three cycles after the request, and every instruction committed in the
 cycle after its acceptance.
 
