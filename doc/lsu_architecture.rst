@@ -1,0 +1,588 @@
+Vector load-store unit microarchitecture
+========================================
+
+The vector load-store unit holds four instructions in four slots, one per
+translation tag, and moves each of them through one in-order pipeline: the
+address generator sends its addresses to translation, memory issue turns the
+translated addresses into line requests, and the store and load paths move
+the data between the data buffer and the data cache. Only the data cache
+answers out of order. Loads collect their rows in the data buffer and write
+each register once it is complete, and the instruction queue reports the
+completion of each slot as soon as its last transfer is done. Everything runs
+on one clock with one asynchronous reset domain. The behaviour at the ports
+is defined in the interface specification, and this document describes how
+the block produces it.
+
+::
+
+     instruction, commit, kill      completion, ordering
+               |                            ^
+               v                            |
+   +---------------------------------------------------+
+   |          instruction queue (4 slots)              |
+   +---------------------------------------------------+
+     | alloc, free, slot state to every unit   ^ faults, records, idle
+     v                                         |
+   +-----------+ mask, index +-----------+  beats   +-------------+
+   | operand   |------------>| address   |--------->| translation |
+   | fetch     |             | generator |          | unit        |
+   +-----------+             +-----------+          +-------------+
+     ^   | store data rows                 results,   |
+     |   v                                 records    v
+     | +-------------+  rows  +-------+  req   +--------------+   PMP
+     | | data buffer |<------>| store |<-------| memory issue |<-->check
+     | | 4 x 8 rows  |        | path  |        | I1 I2        |
+     | +-------------+        +-------+        +--------------+
+     |     ^ unpack  | rows       |                 | lid table
+     |     |         v            v                 v
+     |   +-------------+  responses  +------------+
+     |   | load path   |<------------| data cache |
+     |   +-------------+             +------------+
+     |         |
+   operand   register
+   port      write
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - unit
+     - module
+     - job
+   * - instruction queue
+     - ``cvt_lsu_queue``
+     - accepts instructions into the four-slot ring, holds commit and kill
+       state, merges the faults of every source at the lowest field, forms
+       tval, sends one completion record per instruction, frees slots in
+       ring order, drives the ordering output and the first-beat hold
+   * - operand fetch
+     - ``cvt_lsu_operand``
+     - requests masks, index registers and store data, holds the mask of
+       each slot and a FIFO of index registers, writes store data rows into
+       the data buffer, refetches index registers for tval, drops the data
+       of killed slots
+   * - address generator
+     - ``cvt_lsu_agu``
+     - field addresses of every form, page leaders of ``FormUnit``, beats to
+       translation in program order, wrapping field faults, empty last
+       beats
+   * - memory issue
+     - ``cvt_lsu_issue``
+     - consumes translation results and records, builds line, segment and
+       element requests, coalesces, checks them at the PMP port and replays
+       denied ones, gates them on the ordering input, allocates load
+       identifiers and response buffer credits
+   * - store path
+     - ``cvt_lsu_store``
+     - passes requests to the memory port in order, reads store data from
+       the data buffer and packs it into line writes, drops unsent loads of
+       killed slots
+   * - load path
+     - ``cvt_lsu_load``
+     - load identifier table, response buffer, unpack into the data buffer,
+       register writes, response error faults
+   * - data buffer
+     - ``cvt_lsu_databuf``
+     - eight banks, one per row, of four slots of 512 bits each
+
+Shared types and the configuration struct are in ``cvt_lsu_pkg``.
+
+Slots
+-----
+
+The instruction in slot s has translation tag s. Slots are allocated and
+freed in ring order, so an instruction is accepted when the slot at the
+allocation pointer is free. The queue registers the instruction and, in the
+next cycle, pulses ``alloc_valid_o`` with its slot. From that cycle
+``slot_o[s].valid`` is high and ``slot_instr_o[s]`` holds the instruction
+until the slot is freed. Every unit clears its own state for the slot on the
+allocation pulse. ``free_valid_o`` pulses in the cycle a slot is freed, and
+its valid bit is low from the next cycle.
+
+.. list-table:: Slot state broadcast by the queue (``lsu_slot_t``)
+   :header-rows: 1
+   :widths: 18 82
+
+   * - field
+     - meaning
+   * - ``valid``
+     - the slot holds an instruction
+   * - ``committed``
+     - the commit port has named the slot
+   * - ``killed``
+     - the kill port has named the slot or an older one. It stays set until
+       the slot is freed
+   * - ``fault``, ``fault_k``
+     - the lowest faulting field known so far from any source. Registered,
+       so a report is visible in the next cycle
+   * - ``stop``
+     - killed, or a fault found inside the block (PMP deny, response error,
+       wrapping field). The address generator ends the instruction
+
+``first_hold_o`` is high while a killed slot has offered a beat and memory
+issue has not yet passed on its translation record. The address generator
+offers no first beat while it is high.
+
+Main path
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 70
+
+   * - step
+     - cycles
+     - action
+   * - accept
+     - 1
+     - instruction registered in its slot, allocation pulse, mask request
+       (and store data requests of a store)
+   * - address generation
+     - 1 or more
+     - up to eight leaders or fields a beat, beat offered to translation
+   * - translation
+     - about 8
+     - Chaco-VTLB, on a vector TLB hit
+   * - issue
+     - 2
+     - I1: result lanes consumed, request built, PMP check offered. I2: PMP
+       answer, request passed to the store path if allowed and the ordering
+       input is high
+   * - store path
+     - 2
+     - data buffer read for a store, line packed, request offered at the
+       memory port
+   * - memory
+     - any
+     - out-of-order responses
+   * - unpack
+     - 1 or 2
+     - rotator or part placement, data buffer write, outstanding count
+   * - register write
+     - 1
+     - a row with nothing outstanding is read from the data buffer and
+       offered at the register write port
+
+Address generator
+-----------------
+
+The address generator serves slots in program order. It takes the
+instruction at its slot's allocation, waits for the mask when the
+instruction is masked, and for a store waits for ``slot_o[s].committed``. It
+offers no first beat while ``first_hold_i`` is high. Each beat carries up to
+eight fields in increasing field order, with the field index as element
+index and the data width as size.
+
+For ``FormUnit`` it sends page leaders only. It walks the contiguous run
+eight fields at a time and marks a field as a leader when it is the lowest
+active field with a byte in a 4 KiB page, which it finds from the page
+number of each field's first and last byte and the page of the previous
+leader. Strided forms take their field addresses from the stride multiples
+1 to 8, formed once per instruction, and the start address
+``base`` + ``vstart`` × ``stride``, formed over a few cycles. Indexed forms
+take index registers from the head of the index FIFO of operand fetch,
+pop each one when done with it (including registers that the instruction
+does not need), and only pop an entry of the slot they are working on.
+
+A field whose bytes pass 2^64 is reported on ``agu_fault_*`` with cause 4 or
+6 and its address as tval. Neither it nor any later field is sent, and the
+instruction ends with an empty last beat. The address generator also ends an
+instruction with an empty last beat when ``slot_o[s].stop`` rises before its
+last beat, sends nothing for a killed slot that has offered no beat, and
+sends one empty last beat for an instruction with no active field (a store
+after its commit).
+
+``beat_first_o`` pulses in the first cycle in which a slot's first beat is
+offered, which starts the queue's count of killed slots with a beat.
+``agu_idle_o[s]`` is high when no beat of slot s is offered and none will be.
+A valid slot that has not been reached yet is busy, not idle.
+
+Memory issue
+------------
+
+Results and records
+~~~~~~~~~~~~~~~~~~~
+
+Memory issue takes translation result groups and fault records in order. A
+group's lanes are used in lane order, and a beat's lanes may come in several
+groups. A record is passed to the queue on ``rec_valid_o`` (a one-cycle pulse
+without ready) only once every request of its instruction has left issue or
+will never be sent, so ``rec_valid`` tells the queue that issue is done with
+the slot. The results of a killed slot are taken and dropped, and its record
+is passed on. ``rows_closed_o[s]`` marks the rows of slot s for which issue
+will send no further request. It is cleared at allocation, only gains bits,
+and is all ones no later than the cycle of ``rec_valid_o`` for the slot.
+
+Line path
+~~~~~~~~~
+
+``FormUnit`` instructions take the line path. Only leaders were translated,
+so issue keeps the physical page of the latest leader (from ``pa``, or
+``pa2`` when the leader straddles) and forms the physical address of every
+other byte from its page offset. It walks the run one line a cycle, with the
+byte enables of the active fields below any known fault, and sends one
+``ReqLine`` request per line of a plain run, or one ``ReqSeg`` request per
+line of a segment run. ``grp_off`` gives the line's virtual address minus
+``base``, so line byte j is byte ``grp_off`` + j of the group in memory
+order, from which the store and load paths find rows and offsets.
+
+Element path
+~~~~~~~~~~~~
+
+Strided and indexed instructions take the element path. Every active field
+was translated, and the result lanes are the element queue, so no element
+address is stored in the block. Issue builds one ``ReqElem`` request per
+field, or per segment when the segment lies in one line, with one part per
+field or field part. A field or segment that crosses a line takes two
+requests, the lower line first. For unordered indexed forms, consecutive
+fields in one line are coalesced into one request of up to ``Cfg.coalesce``
+parts, whatever their offsets. Ordered indexed forms are never coalesced.
+
+.. list-table:: Request between issue, store path and load path (``lsu_req_t``)
+   :header-rows: 1
+   :widths: 18 82
+
+   * - field
+     - meaning
+   * - ``slot``, ``store``
+     - slot and direction
+   * - ``kind``
+     - ``ReqLine`` (plain unit-stride line), ``ReqSeg`` (unit-stride segment
+       line), ``ReqElem`` (element path request of up to eight parts)
+   * - ``line``
+     - physical line address
+   * - ``be``
+     - bytes to read or write, limited to active fields in
+       [``vstart``, ``evl``) and below the lowest known fault
+   * - ``rows``
+     - data buffer rows of the slot that the request touches
+   * - ``grp_off``
+     - ``ReqLine`` and ``ReqSeg``: line virtual address minus ``base``,
+       signed
+   * - ``part[]``
+     - ``ReqElem``: one part per field or field part in field order, valid
+       bits packed from ``part[0]``. ``ReqSeg``: ``part[0]`` describes the
+       first field with a byte in the line, and the fields that follow are
+       consecutive
+   * - ``first_k``, ``first_part2``
+     - lowest field with a byte in the request, and whether that byte is
+       not the field's first
+   * - ``lid``
+     - load identifier
+
+.. list-table:: Part of a request (``lsu_part_t``)
+   :header-rows: 1
+   :widths: 18 82
+
+   * - field
+     - meaning
+   * - ``valid``
+     - the part is used
+   * - ``off``
+     - line offset of the part's first byte
+   * - ``skip``
+     - bytes of the field before this part, non-zero only for the second
+       part of a field split at a line
+   * - ``seg``, ``field``, ``k``
+     - segment i, field f and field index k
+
+A part covers min(S - ``skip``, 64 - ``off``) bytes, where S is the field
+size. In a coalesced store, a later part's bytes win over an earlier part's
+on a shared byte.
+
+PMP check and replay
+~~~~~~~~~~~~~~~~~~~~
+
+Issue has two stages. In I1 it builds the request and offers its range
+(first to last enabled byte) on ``pmp_valid_o`` and ``pmp_o``. In I2 it takes
+``pmp_deny_i``. An allowed request passes to the store path once
+``ord_clear_i`` of its slot is high and the store path is ready, and I1
+holds behind it. A denied request of one part is reported on ``iss_fault_*``
+with cause 5 or 7, its field, ``part2`` when the part is not the field's
+first byte, and ``tval_valid`` clear, and the slot stops. A denied request of
+several parts is replayed from I1 one part at a time in field order. The
+parts below the first denied one are sent and the first denied part faults.
+Replay costs a cycle per part and is rare, because PMP regions are normally
+much larger than a line. No request carries a byte of a field at or above
+the lowest known fault.
+
+Load identifiers and response credits
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A load request takes a free identifier in I1 and writes the request into the
+load path's identifier table on ``lid_wr_*`` in the cycle it leaves issue.
+The load path frees identifiers on ``lid_free_o``, after the response is
+unpacked or after the store path reports a dropped load on ``lid_drop_*``.
+Issue holds ``Cfg.load_ids`` identifiers.
+
+Only segment lines wait in the response buffer, because the segment unpack
+needs two consecutive lines at once. Issue holds ``Cfg.rsp_lines`` credits
+after reset, takes one for each ``ReqSeg`` load, and gets credits back on
+``seg_credit_ret_i`` (0 to 2 a cycle). Every other response goes straight to
+the unpack, so loads in flight are limited only by the identifiers.
+
+Store path
+----------
+
+Every request passes through the store path in order. A store waits until
+the rows it needs are in ``sd_rows_i``, reads them from the data buffer (one
+synchronous read per bank, data in the next cycle) and packs its bytes into
+the line, with a rotator for ``ReqLine``, eight fields a cycle for
+``ReqSeg``, and part placement for ``ReqElem``. Loads pass with zero data. A
+load of a killed slot that has not yet been offered at the memory port is
+dropped and its identifier reported on ``lid_drop_*``. A request offered at
+the memory port stays offered until taken. ``st_busy_o[s]`` is high from the
+cycle after a request of slot s leaves issue until the cycle after it is
+taken at the memory port, and is computed from registered state only.
+
+Load path
+---------
+
+Responses are taken in any order, and ``mem_rsp_ready_o`` is lowered when
+the unpack is busy. The identifier gives the request, and its kind picks the
+unpack.
+
+* ``ReqLine``: a rotator places the line into at most two rows.
+* ``ReqSeg``: a rotator brings eight consecutive fields from a window of two
+  response lines into eight slots, and each row bank picks its fields from
+  the slots, eight fields a cycle.
+* ``ReqElem``: each part goes to its row and byte.
+
+Only enabled bytes are written, through per-bank byte enables. Responses of
+killed slots are dropped. A response with ``err`` set is reported on
+``ld_fault_*`` with cause 5 at ``first_k`` and ``first_part2`` of the
+request.
+
+Row r of slot s is written to the register file once ``rows_closed_i[s][r]``
+is set, no load of the row is outstanding, and the row holds at least one
+body byte of an active segment. The byte enables cover active body bytes
+only, and bytes of fields at or above a known fault may be written or not.
+Each row is written at most once, and nothing new is offered for a killed
+slot. ``ld_idle_o[s]`` is high when no identifier of slot s is outstanding,
+no register write of it is offered and no closed row of it is still to be
+written.
+
+Operand fetch
+-------------
+
+At allocation, operand fetch requests the mask of a masked instruction
+(``mask_o[s]`` is all ones for an unmasked one), then every store data row of
+a store. Index registers are fetched ahead in program order on credits, up
+to ``Cfg.index_regs`` registers held or in flight, for every indexed slot
+that is not killed. A tval refetch from the queue has priority over index
+prefetch, and its register comes back on ``tval_rsp_*`` in request order.
+Data of a killed slot is dropped on arrival, and its FIFO entries are
+removed. ``op_busy_o[s]`` is high while an operand request of slot s is
+offered or its data is outstanding.
+
+Instruction queue
+-----------------
+
+Faults arrive from the address generator (``agu_fault``), memory issue
+(``iss_fault``), the load path (``ld_fault``) and the translation record
+(``rec``). The queue keeps the lowest by field index and part, with its
+cause and tval, and sets ``stop`` for a fault found inside the block. A fault
+without ``tval_valid`` has its tval formed again from the instruction:
+``base`` + k × S on the line path, ``base`` + i × ``stride`` + f × S on the
+strided path, and ``base`` + index[i] + f × S on the indexed path, with the
+index register fetched again through ``tval_req_*``. The second part of a
+field adds the part's offset within the field. The segment i = k div NF
+comes from ``field_seg``, a reciprocal multiply.
+
+The completion record of slot s is offered once its record has been passed
+(``rec_valid``), its tval is formed, and ``ld_idle_i[s]`` is high for a load
+or ``st_busy_i[s]`` low for a store. Records of different slots may be
+offered in any order.
+``ord_pending_o[s]`` is ``valid & store & !(rec passed & !st_busy_i[s])``.
+
+Kill and free
+-------------
+
+A kill marks the named slot and every younger valid slot killed and
+stopped. A killed slot that has offered no beat makes no further beat. One
+with a beat offered completes it and sends an empty last beat, and its
+results and record are taken and dropped by issue. Operand fetch and the
+load path drop its data and responses, and the store path drops its unsent
+loads.
+
+A retired slot is freed after its completion record is taken and
+``op_busy_i[s]`` is low. A killed slot is freed when it has offered no beat
+or its record was passed, and ``op_busy_i[s]`` is low, ``ld_idle_i[s]`` is
+high, ``st_busy_i[s]`` is low, ``agu_idle_i[s]`` is high and no completion
+record of it is offered. Slots are freed in ring order.
+
+``first_hold_o`` counts killed slots that have offered a beat
+(``beat_first_i``) and whose record has not been passed. Holding first beats
+until it clears keeps a surviving instruction out of the translation unit's
+flush window for a killed one.
+
+Data buffer
+-----------
+
+Bank r holds row r of every slot, four words of 512 bits, behind a RAM
+wrapper. It has a full-row write port for store data from operand fetch, a
+per-bank write port with byte enables for the load unpack, a per-bank read
+port for the store path and one read port (one slot and row) for register
+writes. Reads are synchronous and return the data from before a write in the
+same cycle.
+
+Interfaces between units
+------------------------
+
+.. list-table:: Queue outputs
+   :header-rows: 1
+   :widths: 28 72
+
+   * - signal
+     - meaning
+   * - ``alloc_valid_o``, ``alloc_slot_o``
+     - one-cycle pulse in the cycle after acceptance
+   * - ``free_valid_o``, ``free_slot_o``
+     - one-cycle pulse in the cycle a slot is freed
+   * - ``slot_o[s]``, ``slot_instr_o[s]``
+     - slot state and instruction
+   * - ``first_hold_o``
+     - no first beat may be offered
+   * - ``tval_req_valid_o``, ``tval_req_slot_o``, ``tval_req_vreg_o``
+     - refetch of an index register for tval, with ``tval_req_ready_i``
+
+.. list-table:: Operand fetch outputs
+   :header-rows: 1
+   :widths: 28 72
+
+   * - signal
+     - meaning
+   * - ``mask_o[s]``, ``mask_valid_o[s]``
+     - the mask of slot s, valid from the cycle its data arrived (the cycle
+       after allocation when unmasked) until the slot is freed
+   * - ``idx_valid_o``, ``idx_o``
+     - head of the index FIFO (slot, register within the index group,
+       data), popped by ``idx_pop_i``
+   * - ``sd_wr_valid_o``, ``sd_wr_slot_o``, ``sd_wr_row_o``, ``sd_wr_data_o``
+     - store data row written to the data buffer
+   * - ``sd_rows_o[s]``
+     - rows of slot s written so far, cleared at allocation
+   * - ``tval_rsp_valid_o``, ``tval_rsp_o``
+     - refetched index register, in request order
+   * - ``op_busy_o[s]``
+     - an operand request of slot s is offered or its data is outstanding
+
+.. list-table:: Address generator outputs
+   :header-rows: 1
+   :widths: 28 72
+
+   * - signal
+     - meaning
+   * - ``elem_valid_o``, ``elem_o``
+     - the translation element port
+   * - ``beat_first_o``, ``beat_first_slot_o``
+     - the first beat of a slot is offered for the first time
+   * - ``agu_idle_o[s]``
+     - no beat of slot s is offered and none will be
+   * - ``agu_fault_valid_o``, ``agu_fault_o``
+     - wrapping field (``lsu_fault_t``, ``tval_valid`` set)
+
+.. list-table:: Memory issue outputs
+   :header-rows: 1
+   :widths: 28 72
+
+   * - signal
+     - meaning
+   * - ``req_valid_o``, ``req_o``
+     - request to the store path, with ``req_ready_i``
+   * - ``lid_wr_valid_o``, ``lid_wr_o``
+     - a load request written into the identifier table as it leaves issue
+   * - ``rows_closed_o[s]``
+     - rows of slot s that get no further request
+   * - ``rec_valid_o``, ``rec_o``
+     - translation record passed on once issue is done with the slot
+   * - ``iss_fault_valid_o``, ``iss_fault_o``
+     - PMP deny (``tval_valid`` clear)
+   * - ``pmp_valid_o``, ``pmp_o``
+     - PMP check, answered by ``pmp_deny_i`` in the next cycle
+
+.. list-table:: Store path and load path outputs
+   :header-rows: 1
+   :widths: 28 72
+
+   * - signal
+     - meaning
+   * - ``st_busy_o[s]``
+     - a request of slot s is held in the store path
+   * - ``lid_drop_valid_o``, ``lid_drop_o``
+     - an unsent load of a killed slot was dropped
+   * - ``buf_rd_en_o``, ``buf_rd_slot_o`` (store path)
+     - one read per bank for store data
+   * - ``lid_free_o``
+     - identifiers freed this cycle, any number
+   * - ``seg_credit_ret_o``
+     - response buffer credits returned this cycle, 0 to 2
+   * - ``buf_wr_en_o``, ``buf_wr_slot_o``, ``buf_wr_data_o``, ``buf_wr_be_o``
+     - unpack writes, per bank
+   * - ``buf_rd_en_o``, ``buf_rd_slot_o``, ``buf_rd_row_o`` (load path)
+     - one read for a register write
+   * - ``ld_fault_valid_o``, ``ld_fault_o``
+     - response error (``tval_valid`` clear)
+   * - ``ld_idle_o[s]``
+     - nothing of slot s outstanding, offered or still to be written
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - store
+     - size
+     - form
+   * - data buffer
+     - 4 slots × 8 rows × 64 bytes
+     - eight banks of 2,048 bits with byte-enable writes, flops behind a
+       wrapper
+   * - masks
+     - 4 × 512 bits
+     - flops
+   * - index FIFO
+     - ``Cfg.index_regs`` × 512 bits
+     - flops
+   * - load identifier table
+     - ``Cfg.load_ids`` entries of slot, kind, ``grp_off``, rows and up to
+       eight parts
+     - flops
+   * - response buffer
+     - ``Cfg.rsp_lines`` lines, credited, segment lines only
+     - flops
+
+Budgets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - target
+     - how the design meets it
+   * - unit-stride, aligned
+     - one line request a cycle from issue, 256 requests for 16 KiB
+   * - unit-stride, misaligned
+     - nine requests per 512 bytes, 288 for 16 KiB, at most 56.9 bytes a
+       cycle in steady state and about 53 with start-up, against 50
+   * - unit-stride segments
+     - eight fields a cycle in the segment unpack and pack
+   * - strided and indexed
+     - one request a cycle, 32 identifiers against 20-cycle memory, four
+       slots of LMUL 8 instructions in flight
+   * - coalesced gather
+     - up to eight fields a request, four index registers fetched ahead
+       against the three-cycle operand latency
+   * - load latency
+     - accept, address generation, translation, issue and store path take
+       about 14 cycles before memory, unpack and write 3 after it, against
+       20
+   * - store latency
+     - address generation, translation, issue and store path take about 13
+       cycles after commit, against 16
