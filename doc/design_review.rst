@@ -326,3 +326,163 @@ failure that it prevents then comes back as a counterexample.
    * - a waiting entry is kept while a miss at M matches it
      - a slot stays pending on a freed entry
      - ``make model`` (resolve pipeline model), ``review_merge_freed``
+
+Vector load-store unit
+----------------------
+
+The architecture of the vector load-store unit was reviewed against the
+requirements and the Chaco-VTLB interface specification before design work
+began. Each fix below is part of the load-store unit's architecture and
+interface specification. The tests are tests of the load-store unit's
+testbenches. A test marked planned has not been written yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix, or reason for none
+     - test or run
+   * - L1
+     - A wrong-path gather is killed after its first beat. A correct-path
+       store is accepted, committed and sent at once. The gather's walk
+       later traps, translation flushes every younger instruction whose
+       first beat came before the gather's record, and the committed store
+       comes back flushed. It is never performed, and the core never kills
+       a committed instruction. In a variant a load traps on a PMP deny, its
+       trap is reported before its translation record, the handler's first
+       vector store is sent, and a later translation trap of the same load
+       flushes it.
+     - high
+     - After a kill, no first beat is offered until the records of every
+       killed instruction that offered a beat have arrived. A completion
+       record waits for the instruction's own translation record. A fault
+       found in the block ends the instruction with an empty last beat.
+     - planned: ``kill_slow_faulting_gather``,
+       ``pmp_deny_then_translation_fault``
+   * - L2
+     - A store waiting for its commit and three loads behind it are killed
+       before any beat. No translation record will come, so with a free
+       rule of "after the record" the four tags never free and the
+       instruction port stays low. A beat offered but not taken at the kill
+       (element ready low during a fence) cannot be withdrawn either.
+     - high
+     - A killed instruction that offered no beat sends nothing and frees
+       without a record. One that offered a beat completes it and ends with
+       an empty last beat. An instruction with no active field sends one
+       empty last beat.
+     - planned: ``kill_four_unsent``, ``kill_beat_held_by_fence``,
+       ``no_active_field``
+   * - L3
+     - A killed or retired tag is reused while its operand data, a load
+       response, a register write or a completion record is still in flight
+       or offered. The stale transfer lands in the new instruction's rows,
+       mask or record.
+     - high
+     - A tag frees only when no load response or operand data of it is
+       outstanding and no transfer of it is offered.
+     - planned: ``kill_operand_in_flight``, ``kill_register_write_held``,
+       ``retire_responses_after_fault``
+   * - L4
+     - A gather gets a response error at element 10 with elements 11 to 30
+       outstanding. The trap is reported once 0 to 9 arrive, and the late
+       responses then write v9 to v11 in the trap handler's time. The same
+       happens after a PMP deny and after a trim.
+     - high
+     - Once a fault is known, the instruction sends no further request. The
+       completion record waits until no load of it is outstanding and every
+       register write is accepted.
+     - planned: ``gather_error_late_responses``,
+       ``gather_pmp_late_responses``, with register writes checked against
+       the record's cycle
+   * - L5
+     - A coalesced gather with indices 12, 0, 4, 8, 28, 16, 20, 24 in one
+       line is unpacked from one line offset, so seven elements are wrong.
+       The masked variant overwrites masked-off elements.
+     - high
+     - The load identifier keeps a line offset and field index for each
+       coalesced part.
+     - planned: ``coalesced_gather_permuted`` (permuted, repeated and masked
+       indices)
+   * - L6
+     - A segment unpack through one byte crossbar places one field per
+       segment a cycle, 2 fields a cycle at NF 8 and EEW 32 against 7. The
+       store pack has the same bound.
+     - high
+     - A rotator brings eight consecutive fields from a two-line window into
+       eight slots, and each row bank picks its fields from the slots.
+       Stores use the mirror.
+     - planned: ``perf_segment`` (segment throughput target)
+   * - L7
+     - A vector store's last write is accepted and the ordering output
+       drops, but the data cache only promised order on one port, so a
+       younger scalar load on its own port, or a page walk, can read the old
+       value. The ordering output also does not exist before the store is
+       accepted.
+     - high
+     - The data cache contract: an accepted store is seen by every later
+       access on any port, page walks included. The core holds younger
+       scalar accesses from the store's dispatch.
+     - ``make model`` (ordering protocol model), and planned:
+       ``store_then_scalar_load_line`` with the port contract in the memory
+       model
+   * - L8
+     - In a scatter, element 3 wraps past the top of the address space.
+       Element 4, on a D-clear page, is granted by translation and D is set,
+       but the store stops at element 3. The same happens for released
+       fields of a faulting segment that the store would skip.
+     - high
+     - The address generator ends the instruction at a wrapping field. A
+       store performs every field that translation released below the
+       fault. A PMP deny above which translation set D is a stated
+       exception, because no exact fix exists with translation unchanged.
+     - planned: ``scatter_wrap_dirty_clear``,
+       ``segment_store_fault_dirty_clear``, with PTE memory compared
+   * - L9
+     - Two index registers against a three-cycle operand latency feed at
+       most 4 to 5.3 elements a cycle for 64-bit indices, against 6.
+     - medium
+     - Four index registers are fetched ahead on credits.
+     - planned: ``perf_coalesced_gather`` with 64-bit indices
+   * - L10
+     - A misaligned unit-stride run needs nine requests per 512 bytes, 288
+       for 16 KiB against a budget of 292 cycles, so at most 56.9 bytes a
+       cycle in steady state and about 53 with start-up.
+     - medium
+     - None. Lines are not merged across instructions. The misaligned
+       figure was set to 50 bytes a cycle before any design, and the aligned
+       figure stays 56.
+     - planned: ``perf_unit_stride``, aligned and misaligned
+   * - L11
+     - A PMP deny or response error on the element path needs the element's
+       virtual address for tval, and nothing keeps it. On the second part of
+       an element split at a page, the part's address is the convention.
+     - medium
+     - tval is formed again from the instruction, with the index register
+       fetched again on the indexed path, and is the address of the failing
+       part.
+     - planned: ``tval_strided_indexed``, ``tval_second_part``
+   * - L12
+     - A reset of the unit alone leaves load responses and operand data in
+       flight, and they are taken as the new instructions' data.
+     - medium
+     - The translation unit, the data cache port and the register file ports
+       are reset with the unit.
+     - planned: ``reset_mid_traffic``, with the neighbours reset together
+       and an instruction in the first cycle after
+   * - L13
+     - Crediting every load through the response buffer limits loads in
+       flight to a few lines.
+     - low
+     - Only segment lines are credited, and other responses go straight to
+       the unpack.
+     - planned: ``perf_strided_indexed``
+   * - L14
+     - With four tags, eight-element instructions cannot reach 0.9 elements
+       a cycle at 20-cycle memory.
+     - low
+     - None. The element targets are measured at LMUL 8, like Chaco-VTLB's
+       resident target.
+     - planned: ``perf_strided_indexed``
