@@ -2,7 +2,7 @@ Vector load-store unit microarchitecture
 ========================================
 
 The vector load-store unit holds four instructions in four slots, one per
-translation tag, and moves each of them through one in-order pipeline: the
+translation tag, and moves each of them through one in-order pipeline. The
 address generator sends its addresses to translation, memory issue turns the
 translated addresses into line requests, and the store and load paths move
 the data between the data buffer and the data cache. Only the data cache

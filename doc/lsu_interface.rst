@@ -339,7 +339,7 @@ Register rows
 ~~~~~~~~~~~~~
 
 The registers of a destination or source group are numbered 0 to
-NF × EMUL - 1 and are called rows. The rows are field-major: the rows of
+NF × EMUL - 1 and are called rows. The rows are field-major, so the rows of
 field 0 come first, then those of field 1, and so on, as the vector
 specification places field f in register group vd + f × EMUL.
 
@@ -397,10 +397,11 @@ register in request order.
      - ``vreg_t`` (512 bits)
      - the register, byte 0 in bits 7:0
 
-A masked instruction requests the mask once. A store requests every row of
-its source group once. An indexed instruction requests every register of its
-index group once, in order, and may request an index register again to form
-the tval of a fault. Requests of different instructions may interleave.
+Unless it is killed first, a masked instruction requests the mask once, a
+store requests every row of its source group once, and an indexed
+instruction requests every register of its index group once, in order. An
+indexed instruction may also request an index register again to form the
+tval of a fault. Requests of different instructions may interleave.
 Every request taken must be answered, also for a killed instruction, whose
 data the block takes and drops. ``opreq_ready_i`` and ``opdata_valid_i`` may
 be low in any cycle.
@@ -511,12 +512,12 @@ Memory port
      - the line. Bytes outside the request's ``be`` are ignored
    * - ``err``
      - ``logic``
-     - access error; ``data`` is ignored
+     - access error, with ``data`` ignored
 
 Every request has at least one byte enabled, and every enabled byte belongs
 to an active field below every fault known when it is sent. A load
-identifier is used by one outstanding load at a time and is free again once
-its response is transferred, so at most ``Cfg.load_ids`` loads are
+identifier is used by one outstanding load at a time and is reused only
+after its response is transferred, so at most ``Cfg.load_ids`` loads are
 outstanding. A response whose identifier has no load outstanding is a
 protocol violation.
 
@@ -552,13 +553,12 @@ in one request.
 line of the instruction's contiguous run with the bytes of its active fields
 enabled, and the lines are requested in increasing address order. A line
 that one instruction shares with the next is requested by each. Strided and
-indexed instructions are served per field, per segment or per run of fields:
-a request carries the parts of one or more fields that lie in one line, in
-field order. Fields of an ordered indexed instruction and fields of
-different segments of a strided instruction are not combined. Up to
-``Cfg.coalesce`` consecutive fields of an unordered indexed instruction that
-lie in one line may share one request, whatever their offsets in the line.
-How fields are grouped into requests is otherwise free, and a testbench
+indexed instructions are served per field or per segment, and a request
+carries the parts of the fields that lie in its line, in field order. In
+strided and ordered indexed instructions only fields of one segment share a
+request. In unordered indexed instructions up to ``Cfg.coalesce``
+consecutive fields that lie in one line may share one request, whatever
+their offsets in the line. How fields are grouped into requests is otherwise free, and a testbench
 checks the memory contents and register writes rather than the request
 sequence.
 
@@ -622,8 +622,8 @@ holds every younger instruction at the element port.
    * - pair in program order
      - rule
    * - scalar store, then vector load or store
-     - no memory request of the vector instruction is offered before a
-       cycle in which its ``ord_clear_i`` bit was high
+     - a memory request of the vector instruction is offered only in a cycle
+       after one in which its ``ord_clear_i`` bit was high
    * - vector store, then scalar load or store
      - the core holds the scalar access (hold rule below)
    * - vector load, then scalar store
@@ -654,9 +654,9 @@ core need not wait for a store that is killed.
 
 The core must also keep these rules for commit:
 
-#. Commits come in program order. A store must be committed before it sends
-   anything. A load may be committed or not, and commit only forbids its
-   kill.
+#. Commits come in program order. A store sends nothing to translation or
+   memory before its commit. A load may be committed or not, and its commit
+   only forbids its kill.
 #. An instruction is committed only when the core knows that no older
    instruction will trap or be killed. An older instruction of this block
    can trap until its completion record is taken. A store committed while an
@@ -896,12 +896,15 @@ Register writes
      - byte enables
 
 A load writes each row of its destination group at most once, and only a
-row that holds a body byte of an active field. The byte enables cover body
-bytes of active fields only, so masked-off, tail and prestart bytes are
-never written (undisturbed), which both the undisturbed and the agnostic
-policies allow. A row with no active body byte, or only bytes of fields at
-or above a reported fault, may be left unwritten. Rows may be written in any
-order, and no row is written after the completion record is offered.
+row that holds a body byte. The byte enables cover body bytes only, so
+masked-off, tail and prestart bytes are never written (undisturbed), which
+both the undisturbed and the agnostic policies allow. A row that holds a
+body byte of a field below the reported fault, or of any field when the
+instruction completes, is written exactly once. A row whose body bytes all
+belong to fields at or above the reported fault may be written or not, and
+so may every row of an instruction that is killed or ends with outcome
+Flush. Rows may be written in any order, and no row is written after the
+completion record is offered.
 ``rfwr_ready_i`` may be low in any cycle. Stores make no register writes.
 
 Loads run before their commit, so a load that is later killed may already
@@ -949,7 +952,7 @@ Concurrent requests
        remain
    * - duplicate or overlapping addresses in an unordered indexed or a
        strided store
-     - the same as ordered: the highest field's bytes remain. The vector
+     - as in an ordered store, the highest field's bytes remain. The vector
        specification leaves this order free, and the block gives field
        order
    * - duplicate addresses in a load
