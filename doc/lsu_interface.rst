@@ -192,7 +192,7 @@ combinationally on a valid input of the same port.
    * - ``ord_pending_o``
      - out
      - ``tag_mask_t``
-     - per tag, the instruction is a store with writes not yet accepted
+     - per tag, the instruction is a store that may still write memory
 
 Instructions
 ------------
@@ -640,10 +640,13 @@ it high until the instruction's completion record is taken or the
 instruction is killed. When it reuses tag t, the core must lower the bit by
 the acceptance cycle unless every older scalar store has already performed.
 
-``ord_pending_o[t]`` is high while tag t holds a store whose memory writes
-have not all been accepted. It rises in the cycle after the store's
-acceptance and falls no later than the cycle after the store's last write is
-accepted at the memory port. It is low for loads.
+``ord_pending_o[t]`` is high while tag t holds a store that may still make a
+memory write. It rises in the cycle after the store's acceptance. It falls
+only after the store's translation record has been transferred and every
+write of the store has been accepted at the memory port, because the last
+write is known only with the record, and it is low no later than the first
+cycle in which the store's completion record is offered. It is low for
+loads.
 
 Hold rule. From the dispatch of a vector store with tag t, the core holds
 every younger scalar load and store until a cycle after the store's
@@ -844,8 +847,8 @@ is i = k div NF, and the outcome is:
 
 Segment 0 means segment index 0, not the first active segment, as the vector
 specification words the fault-only-first rule. A fault-only-first load is
-sent to translation with ``fof`` set, so a translation fault of it never
-opens a flush window.
+sent to translation with ``fof`` set, so a translation fault of it above
+field 0 is a trim there and opens no flush window.
 
 Effect on memory and registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
