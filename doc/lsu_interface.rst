@@ -558,9 +558,9 @@ carries the parts of the fields that lie in its line, in field order. In
 strided and ordered indexed instructions only fields of one segment share a
 request. In unordered indexed instructions up to ``Cfg.coalesce``
 consecutive fields that lie in one line may share one request, whatever
-their offsets in the line. How fields are grouped into requests is otherwise free, and a testbench
-checks the memory contents and register writes rather than the request
-sequence.
+their offsets in the line. How fields are grouped into requests is
+otherwise free, and a testbench checks the memory contents and register
+writes rather than the request sequence.
 
 PMP check
 ~~~~~~~~~
