@@ -100,7 +100,7 @@ combinationally on a valid input of the same port.
    * - ``commit_valid_i``, ``commit_tag_i``
      - in
      - ``logic``, ``tag_t``
-     - one-cycle commit of the oldest uncommitted instruction
+     - one-cycle commit of an instruction, in program order
    * - ``kill_valid_i``, ``kill_tag_i``
      - in
      - ``logic``, ``tag_t``
