@@ -390,19 +390,24 @@ without ``tval_valid`` has its tval formed again from the instruction:
 strided path, and ``base`` + index[i] + f × S on the indexed path, with the
 index register fetched again through ``tval_req_*``. The second part of a
 field adds the part's offset within the field. The segment i = k div NF
-comes from ``field_seg``, a reciprocal multiply.
+comes from ``field_seg``, a reciprocal multiply. A fault-only-first load
+traps on a fault in segment 0 and trims to segment i on a fault above it,
+and a record with outcome Flush gives outcome Flush whatever else was
+found.
 
 The completion record of slot s is offered once its record has been passed
 (``rec_valid``), its tval is formed, and ``ld_idle_i[s]`` is high for a load
 or ``st_busy_i[s]`` low for a store. Records of different slots may be
 offered in any order.
+
 ``ord_pending_o[s]`` is ``valid & store & !(rec passed & !st_busy_i[s])``.
 
 Kill and free
 -------------
 
-A kill marks the named slot and every younger valid slot killed and
-stopped. A killed slot that has offered no beat makes no further beat. One
+A kill marks the named slot and every younger valid slot that has not
+retired as killed and stopped. A killed slot that has offered no beat offers
+none. One
 with a beat offered completes it and sends an empty last beat, and its
 results and record are taken and dropped by issue. Operand fetch and the
 load path drop its data and responses, and the store path drops its unsent
