@@ -310,7 +310,8 @@ index is the element index seen by the translation unit. The segment of a
 field index is k div NF, which the package function ``field_seg`` gives.
 
 Segment i is active when ``vstart`` ≤ i < ``evl`` and either ``masked`` is
-clear or bit i of v0 is set. Every field of an active segment is active, and
+clear or mask bit i is set. Mask bit i is bit i mod 8 of byte i div 8 of
+v0. Every field of an active segment is active, and
 no field of an inactive segment is accessed. The first byte of field f of
 segment i is at the address below, computed modulo 2^64. Index values are
 zero-extended.
