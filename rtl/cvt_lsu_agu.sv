@@ -32,4 +32,958 @@ module cvt_lsu_agu
     output lsu_fault_t agu_fault_o
 );
 
+  localparam int unsigned Lanes = NumLanes;
+  localparam int unsigned LaneW = $clog2(NumLanes);
+  localparam int unsigned SegPosW = LaneW + 1;
+  localparam int unsigned MaxSegs = VlenBits;
+  localparam int unsigned PosW = ElemIdxW + 1;
+  localparam int unsigned FieldsW = PgOffW + 1;
+  localparam int unsigned RunW = PgOffW + 1;
+  localparam int unsigned FieldOffW = 6;
+  localparam int unsigned ChunkBits = 64;
+  localparam int unsigned Chunks = MaxSegs / ChunkBits;
+  localparam int unsigned ChunkW = $clog2(ChunkBits);
+  localparam int unsigned IdxCountW = RegIdxW + 1;
+  localparam int unsigned PerRegW = ChunkW + 1;
+  localparam int unsigned WrapLowW = 3;
+
+  typedef logic [PosW-1:0] pos_t;
+  typedef logic [FieldsW-1:0] fields_t;
+  typedef logic [RunW-1:0] run_t;
+  typedef logic [MaxSegs-1:0] seg_vec_t;
+  typedef logic [SegPosW-1:0] seg_pos_t;
+  typedef logic [IdxCountW-1:0] idx_count_t;
+
+  typedef struct packed {
+    va_t x1;
+    va_t x3;
+    va_t x5;
+    va_t x7;
+  } stride_mult_t;
+
+  // first setup stage
+  typedef struct packed {
+    tag_t         slot;
+    logic         any;
+    elem_idx_t    first_seg;
+    run_t         run_start;
+    fields_t      fields;
+    stride_mult_t mult;
+  } setup_t;
+
+  // prepared instruction
+  typedef struct packed {
+    tag_t         slot;
+    logic         any;
+    elem_idx_t    first_seg;
+    pos_t         first_k;
+    logic         split_valid;
+    pos_t         split_k;
+    elem_idx_t    split_seg;
+    fields_t      fields;
+    va_t          seg_addr;
+    stride_mult_t mult;
+  } prep_t;
+
+  // window between the sequencer and the address adders
+  typedef struct packed {
+    logic                 active;
+    logic [LaneW-1:0]     seg;
+    logic [FieldOffW-1:0] off;
+    elem_idx_t            k;
+  } win_lane_t;
+
+  typedef struct packed {
+    tag_t                  slot;
+    logic                  store;
+    logic                  fof;
+    logic [1:0]            size;
+    logic                  last;
+    va_t                   x;
+    va_t [Lanes-1:0]       y;
+    win_lane_t [Lanes-1:0] lane;
+  } window_t;
+
+  // helpers
+
+  function automatic fields_t times_fields(pos_t count, logic [2:0] nf);
+    logic [3:0] fields;
+    fields = 4'(nf) + 4'd1;
+    times_fields = '0;
+    for (int b = 0; b < 4; b++) begin
+      if (fields[b]) begin
+        times_fields = times_fields + (fields_t'(count) << b);
+      end
+    end
+  endfunction
+
+  // The reciprocals are exact for every field index below 512.
+  function automatic elem_idx_t seg_of_field(elem_idx_t k, logic [2:0] nf);
+    logic [ElemIdxW+RecipW-1:0] wide;
+    wide = (ElemIdxW + RecipW)'(k);
+    case (nf)
+      3'd0: seg_of_field = k;
+      3'd1: seg_of_field = k >> 1;
+      3'd2: seg_of_field = elem_idx_t'((wide * 21'd1366) >> RecipShift);
+      3'd3: seg_of_field = k >> 2;
+      3'd4: seg_of_field = elem_idx_t'((wide * 21'd820) >> RecipShift);
+      3'd5: seg_of_field = elem_idx_t'((wide * 21'd683) >> RecipShift);
+      3'd6: seg_of_field = elem_idx_t'((wide * 21'd586) >> RecipShift);
+      default: seg_of_field = k >> 3;
+    endcase
+  endfunction
+
+  function automatic va_t stride_times(stride_mult_t mult, logic [3:0] count);
+    case (count)
+      4'd0: stride_times = '0;
+      4'd1: stride_times = mult.x1;
+      4'd2: stride_times = mult.x1 << 1;
+      4'd3: stride_times = mult.x3;
+      4'd4: stride_times = mult.x1 << 2;
+      4'd5: stride_times = mult.x5;
+      4'd6: stride_times = mult.x3 << 1;
+      4'd7: stride_times = mult.x7;
+      default: stride_times = mult.x1 << 3;
+    endcase
+  endfunction
+
+  function automatic logic [LaneW-1:0] lowest8(logic [Lanes-1:0] bits);
+    lowest8 = '0;
+    for (int b = Lanes - 1; b >= 0; b--) begin
+      if (bits[b]) begin
+        lowest8 = LaneW'(b);
+      end
+    end
+  endfunction
+
+  // lowest set bit of a 512-bit vector as a three-level tree of 8-bit encoders
+  function automatic elem_idx_t lowest512(seg_vec_t bits);
+    logic [Chunks*Lanes-1:0] group_any;
+    logic [       LaneW-1:0] group_low [Chunks*Lanes];
+    logic [      Chunks-1:0] super_any;
+    logic [       LaneW-1:0] super_low [      Chunks];
+    logic [       LaneW-1:0] top;
+    logic [       LaneW-1:0] mid;
+    for (int g = 0; g < Chunks * Lanes; g++) begin
+      group_any[g] = |bits[g*Lanes+:Lanes];
+      group_low[g] = lowest8(bits[g*Lanes+:Lanes]);
+    end
+    for (int h = 0; h < Chunks; h++) begin
+      super_any[h] = |group_any[h*Lanes+:Lanes];
+      super_low[h] = lowest8(group_any[h*Lanes+:Lanes]);
+    end
+    top = lowest8(super_any);
+    mid = super_low[top];
+    lowest512 = {top, mid, group_low[{top, mid}]};
+  endfunction
+
+  // active segments in [low, high), all of them when unmasked
+  function automatic seg_vec_t seg_range(vreg_t mask, logic masked, pos_t low, pos_t high);
+    seg_vec_t from_low;
+    seg_vec_t below_high;
+    from_low   = '1 << low;
+    below_high = ~('1 << high);
+    seg_range  = from_low & below_high & (masked ? mask : '1);
+  endfunction
+
+  // slot bookkeeping
+
+  logic [LsuSlots-1:0] alloc_hit;
+  logic [LsuSlots-1:0] setup_seen_q;
+  logic [LsuSlots-1:0] offered_q;
+  logic [LsuSlots-1:0] closed_q;
+  logic [LsuSlots-1:0] done_q;
+
+  always_comb begin
+    for (int s = 0; s < LsuSlots; s++) begin
+      alloc_hit[s] = alloc_valid_i && (alloc_slot_i == tag_t'(s));
+    end
+  end
+
+  // setup stage one: first active segment, run start, stride multiples
+
+  tag_t      setup_ptr_q;
+  logic      setup_valid_q;
+  setup_t    setup_q;
+  setup_t    setup_d;
+  logic      setup_ready;
+  logic      setup_fire;
+  logic      prep_load;
+  instr_t    u_ins;
+  lsu_slot_t u_state;
+  seg_vec_t  u_active;
+  fields_t   u_start_k;
+  va_t       u_stride;
+
+  assign u_ins = slot_instr_i[setup_ptr_q];
+  assign u_state = slot_i[setup_ptr_q];
+
+  // a killed slot may never get its mask, so it does not wait for it
+  assign setup_ready = u_state.valid && !(setup_seen_q[setup_ptr_q] && !alloc_hit[setup_ptr_q]) &&
+      (!u_ins.masked || mask_valid_i[setup_ptr_q] || u_state.stop);
+  assign setup_fire = setup_ready && (!setup_valid_q || prep_load);
+
+  always_comb begin
+    u_active =
+        seg_range(mask_i[setup_ptr_q], u_ins.masked, pos_t'(u_ins.vstart), pos_t'(u_ins.evl));
+    u_start_k = times_fields(pos_t'(u_ins.vstart), u_ins.nf);
+    u_stride = u_ins.stride;
+
+    setup_d = '0;
+    setup_d.slot = setup_ptr_q;
+    setup_d.any = |u_active;
+    setup_d.first_seg = lowest512(u_active);
+    setup_d.run_start = u_ins.base[RunW-1:0] + (run_t'(u_start_k) << u_ins.eew);
+    setup_d.fields = times_fields(pos_t'(u_ins.evl), u_ins.nf);
+    setup_d.mult.x1 = u_stride;
+    setup_d.mult.x3 = u_stride + (u_stride << 1);
+    setup_d.mult.x5 = u_stride + (u_stride << 2);
+    setup_d.mult.x7 = (u_stride << 3) - u_stride;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_ptr_q   <= '0;
+      setup_valid_q <= 1'b0;
+    end else begin
+      if (setup_fire) begin
+        setup_ptr_q <= setup_ptr_q + 1'b1;
+      end
+      if (setup_fire) begin
+        setup_valid_q <= 1'b1;
+      end else if (prep_load) begin
+        setup_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (setup_fire) begin
+      setup_q <= setup_d;
+    end
+  end
+
+  // setup stage two: first field, page-crossing field, first segment address
+
+  logic      prep_valid_q;
+  prep_t     prep_q;
+  prep_t     prep_d;
+  logic      ctx_load;
+  instr_t    p_ins;
+  run_t      p_page_end;
+  run_t      p_distance;
+  fields_t   p_split_k;
+  elem_idx_t p_first;
+
+  assign p_ins = slot_instr_i[setup_q.slot];
+  assign prep_load = setup_valid_q && (!prep_valid_q || ctx_load);
+
+  always_comb begin
+    p_first = setup_q.first_seg;
+
+    // The run is at most 512 bytes, so it touches at most two pages and the
+    // distance from the base to the end of the first page fits in 13 bits.
+    p_page_end = {~setup_q.run_start[RunW-1], {PgOffW{1'b0}}};
+    p_distance = p_page_end - p_ins.base[RunW-1:0];
+    p_split_k = p_distance >> p_ins.eew;
+
+    prep_d = '0;
+    prep_d.slot = setup_q.slot;
+    prep_d.any = setup_q.any;
+    prep_d.first_seg = p_first;
+    prep_d.first_k = pos_t'(times_fields(pos_t'(p_first), p_ins.nf));
+    prep_d.split_valid = p_split_k < setup_q.fields;
+    prep_d.split_k = pos_t'(p_split_k);
+    prep_d.split_seg = seg_of_field(elem_idx_t'(p_split_k), p_ins.nf);
+    prep_d.fields = setup_q.fields;
+    prep_d.seg_addr = p_ins.base + stride_times(setup_q.mult, {1'b0, p_first[2:0]}) +
+        (stride_times(setup_q.mult, {1'b0, p_first[5:3]}) << 3) +
+        (stride_times(setup_q.mult, {1'b0, p_first[8:6]}) << 6);
+    prep_d.mult = setup_q.mult;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prep_valid_q <= 1'b0;
+    end else if (prep_load) begin
+      prep_valid_q <= 1'b1;
+    end else if (ctx_load) begin
+      prep_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (prep_load) begin
+      prep_q <= prep_d;
+    end
+  end
+
+  // sequencer state of the current instruction
+
+  logic             ctx_valid_q;
+  prep_t            ctx_q;
+  instr_t           ctx_ins_q;
+  logic             gen_done_q;
+  logic             lead_phase_q;
+  elem_idx_t        lead_seg_q;
+  logic             lead_found_q;
+  idx_count_t       pop_count_q;
+  pos_t             win_seg_q;
+  logic       [2:0] win_field_q;
+  pos_t             win_k_q;
+  va_t              win_addr_q;
+
+  tag_t             ctx_slot;
+  lsu_slot_t        ctx_state;
+  logic             ctx_unit;
+  logic             ctx_indexed;
+  logic             ctx_finish;
+  vreg_t            ctx_mask;
+
+  assign ctx_slot = ctx_q.slot;
+  assign ctx_state = slot_i[ctx_slot];
+  assign ctx_unit = ctx_ins_q.form == FormUnit;
+  assign ctx_indexed = ctx_ins_q.form == FormIdxUnord || ctx_ins_q.form == FormIdxOrd;
+  assign ctx_mask = mask_i[ctx_slot];
+
+  // window decode
+
+  logic     [    SegPosW-1:0] lane_seg       [Lanes+1];
+  logic     [            2:0] lane_field     [Lanes+1];
+  logic     [        Lanes:0] lane_in_reg;
+  logic     [      Lanes-1:0] lane_active;
+  logic     [      Lanes-1:0] win_mask;
+  logic     [2*ChunkBits-1:0] mask_pair;
+  logic     [      LaneW-1:0] mask_chunk;
+  logic     [      LaneW-1:0] mask_next;
+  logic     [    PerRegW-1:0] per_reg;
+  logic     [    PerRegW-1:0] seg_left;
+  logic     [     ChunkW-1:0] reg_elem;
+  logic     [     ChunkW-1:0] idx_byte;
+  vreg_t                      idx_shifted;
+  logic     [      LaneW-1:0] reg_shift;
+  reg_idx_t                   win_reg;
+  seg_pos_t                   win_count;
+  logic                       win_cross;
+  logic                       win_last;
+  logic                       win_any;
+  va_t      [      Lanes-1:0] idx_value;
+  seg_pos_t                   win_step_segs;
+  logic     [            2:0] win_step_field;
+
+  always_comb begin
+    // field and segment of each lane, lane 8 being the next window's start
+    begin
+      logic [2:0] field;
+      seg_pos_t seg;
+      field = win_field_q;
+      seg   = '0;
+      for (int l = 0; l <= Lanes; l++) begin
+        lane_seg[l]   = seg;
+        lane_field[l] = field;
+        if (field == ctx_ins_q.nf) begin
+          field = '0;
+          seg   = seg + 1'b1;
+        end else begin
+          field = field + 1'b1;
+        end
+      end
+    end
+
+    // mask bits of the window's segments
+    mask_chunk = win_seg_q[ElemIdxW-1:ChunkW];
+    mask_next = mask_chunk + 1'b1;
+    mask_pair[ChunkBits-1:0] = ctx_mask[mask_chunk*ChunkBits+:ChunkBits];
+    if (mask_chunk == LaneW'(Chunks - 1)) begin
+      mask_pair[2*ChunkBits-1:ChunkBits] = '0;
+    end else begin
+      mask_pair[2*ChunkBits-1:ChunkBits] = ctx_mask[mask_next*ChunkBits+:ChunkBits];
+    end
+    win_mask = Lanes'(mask_pair >> win_seg_q[ChunkW-1:0]);
+    if (!ctx_ins_q.masked) begin
+      win_mask = '1;
+    end
+
+    // an indexed window stays within one index register
+    per_reg   = PerRegW'(ChunkBits) >> ctx_ins_q.idx_eew;
+    reg_elem  = win_seg_q[ChunkW-1:0] & ChunkW'(per_reg - 1'b1);
+    seg_left  = per_reg - PerRegW'(reg_elem);
+    reg_shift = LaneW'(ChunkW) - LaneW'(ctx_ins_q.idx_eew);
+    win_reg   = reg_idx_t'(win_seg_q[ElemIdxW-1:0] >> reg_shift);
+    for (int l = 0; l <= Lanes; l++) begin
+      lane_in_reg[l] = !ctx_indexed || (PerRegW'(lane_seg[l]) < seg_left);
+    end
+
+    win_count = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (lane_in_reg[l]) begin
+        win_count = seg_pos_t'(l + 1);
+      end
+    end
+    win_cross = 1'b0;
+    win_step_segs = '0;
+    win_step_field = '0;
+    for (int l = 0; l <= Lanes; l++) begin
+      if (win_count == seg_pos_t'(l)) begin
+        win_cross = !lane_in_reg[l];
+        win_step_segs = lane_seg[l];
+        win_step_field = lane_field[l];
+      end
+    end
+    win_last = (fields_t'(win_k_q) + fields_t'(win_count)) >= ctx_q.fields;
+
+    for (int l = 0; l < Lanes; l++) begin
+      lane_active[l] = lane_in_reg[l] && (fields_t'(win_k_q) + fields_t'(l) < ctx_q.fields) &&
+          win_mask[lane_seg[l][LaneW-1:0]];
+    end
+    win_any = |lane_active;
+
+    // index values of the window's segments, zero-extended
+    idx_byte = win_seg_q[ChunkW-1:0] << ctx_ins_q.idx_eew;
+    idx_shifted = idx_i.data >> {idx_byte, 3'b000};
+    for (int j = 0; j < Lanes; j++) begin
+      case (ctx_ins_q.idx_eew)
+        2'd0: idx_value[j] = va_t'(idx_shifted[j*8+:8]);
+        2'd1: idx_value[j] = va_t'(idx_shifted[j*16+:16]);
+        2'd2: idx_value[j] = va_t'(idx_shifted[j*32+:32]);
+        default: idx_value[j] = va_t'(idx_shifted[j*64+:64]);
+      endcase
+    end
+  end
+
+  // sequencer step
+
+  logic                    a_free;
+  logic                    head_ours;
+  logic                    head_ready;
+  logic                    w_emit;
+  logic                    w_step;
+  logic                    w_gen_end;
+  logic                    w_lead_search;
+  window_t                 w_win;
+  seg_vec_t                lead_active;
+  elem_idx_t               lead_seg;
+  logic                    lead_found;
+  pos_t                    lead_k;
+  logic                    lead_valid;
+  logic       [PgOffW-1:0] lead_off;
+  idx_count_t              idx_regs;
+
+  assign idx_regs = idx_count_t'(1) << ctx_ins_q.idx_emul;
+  assign head_ours = ctx_valid_q && ctx_indexed && !ctx_state.killed && idx_valid_i &&
+      (idx_i.slot == ctx_slot) && (pop_count_q < idx_regs);
+  assign head_ready = !ctx_indexed || (head_ours && (idx_i.vreg == win_reg));
+
+  // lowest active field of the second page, searched while the first leader goes out
+  always_comb begin
+    lead_active =
+        seg_range(ctx_mask, ctx_ins_q.masked, pos_t'(ctx_q.split_seg), pos_t'(ctx_ins_q.evl));
+    lead_seg = lowest512(lead_active);
+    lead_found = |lead_active;
+  end
+
+  always_comb begin
+    lead_valid = ctx_q.split_valid && lead_found_q && (ctx_q.split_k > ctx_q.first_k);
+    if (lead_seg_q == ctx_q.split_seg) begin
+      lead_k = ctx_q.split_k;
+    end else begin
+      lead_k = pos_t'(times_fields(pos_t'(lead_seg_q), ctx_ins_q.nf));
+    end
+    lead_off = PgOffW'(lead_phase_q ? lead_k : ctx_q.first_k) << ctx_ins_q.eew;
+  end
+
+  always_comb begin
+    w_emit = 1'b0;
+    w_step = 1'b0;
+    w_gen_end = 1'b0;
+    w_lead_search = 1'b0;
+
+    w_win = '0;
+    w_win.slot = ctx_slot;
+    w_win.store = ctx_ins_q.store;
+    w_win.fof = ctx_ins_q.fof && !ctx_ins_q.store;
+    w_win.size = ctx_ins_q.eew;
+    w_win.x = ctx_ins_q.base;
+
+    if (ctx_valid_q && !gen_done_q) begin
+      if (closed_q[ctx_slot]) begin
+        w_gen_end = 1'b1;
+      end else if (ctx_state.stop || !ctx_q.any) begin
+        // the output stage drops this beat when nothing of the slot was offered
+        w_win.last = 1'b1;
+        w_emit = a_free;
+        w_gen_end = a_free;
+      end else if (ctx_unit) begin
+        w_win.lane[0].active = lead_phase_q ? lead_valid : 1'b1;
+        w_win.lane[0].k = elem_idx_t'(lead_phase_q ? lead_k : ctx_q.first_k);
+        w_win.y[0] = va_t'(lead_off);
+        w_win.last = lead_phase_q;
+        w_emit = a_free;
+        w_gen_end = a_free && lead_phase_q;
+        w_lead_search = a_free && !lead_phase_q;
+      end else if (head_ready) begin
+        for (int l = 0; l < Lanes; l++) begin
+          w_win.lane[l].active = lane_active[l];
+          w_win.lane[l].seg = lane_seg[l][LaneW-1:0];
+          w_win.lane[l].off = FieldOffW'(lane_field[l]) << ctx_ins_q.eew;
+          w_win.lane[l].k = elem_idx_t'(win_k_q + pos_t'(l));
+        end
+        if (ctx_indexed) begin
+          w_win.y = idx_value;
+        end else begin
+          w_win.x = win_addr_q;
+          for (int j = 0; j < Lanes; j++) begin
+            w_win.y[j] = stride_times(ctx_q.mult, 4'(j));
+          end
+        end
+        w_win.last = win_last;
+        // windows with no active lane are skipped unless they end the instruction
+        w_step = a_free || !(win_any || win_last);
+        w_emit = a_free && (win_any || win_last);
+        w_gen_end = w_step && win_last;
+      end
+    end
+  end
+
+  // index register pops
+  always_comb begin
+    idx_pop_o = 1'b0;
+    if (head_ours) begin
+      if (gen_done_q) begin
+        idx_pop_o = 1'b1;
+      end else if (idx_i.vreg < win_reg) begin
+        idx_pop_o = 1'b1;
+      end else if (w_step && (win_cross || win_last)) begin
+        idx_pop_o = 1'b1;
+      end
+    end
+  end
+
+  // the next instruction loads in the cycle its predecessor's last window leaves
+  always_comb begin
+    logic gen_done_now;
+    logic drain_done;
+    gen_done_now = gen_done_q || w_gen_end;
+    drain_done = !ctx_indexed || ctx_state.killed ||
+        (pop_count_q + idx_count_t'(idx_pop_o) == idx_regs);
+    ctx_finish = ctx_valid_q && gen_done_now && drain_done;
+  end
+  assign ctx_load = prep_valid_q && (!ctx_valid_q || ctx_finish);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctx_valid_q <= 1'b0;
+      gen_done_q <= 1'b0;
+      lead_phase_q <= 1'b0;
+      pop_count_q <= '0;
+      win_seg_q <= '0;
+      win_field_q <= '0;
+      win_k_q <= '0;
+    end else if (ctx_load) begin
+      ctx_valid_q <= 1'b1;
+      gen_done_q <= 1'b0;
+      lead_phase_q <= 1'b0;
+      pop_count_q <= '0;
+      win_seg_q <= pos_t'(prep_q.first_seg);
+      win_field_q <= '0;
+      win_k_q <= prep_q.first_k;
+    end else begin
+      if (ctx_finish) begin
+        ctx_valid_q <= 1'b0;
+      end
+      if (w_gen_end) begin
+        gen_done_q <= 1'b1;
+      end
+      if (w_lead_search) begin
+        lead_phase_q <= 1'b1;
+      end
+      if (idx_pop_o) begin
+        pop_count_q <= pop_count_q + 1'b1;
+      end
+      if (w_step) begin
+        win_seg_q <= win_seg_q + pos_t'(win_step_segs);
+        win_field_q <= win_step_field;
+        win_k_q <= win_k_q + pos_t'(win_count);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctx_load) begin
+      ctx_q <= prep_q;
+      ctx_ins_q <= slot_instr_i[prep_q.slot];
+      win_addr_q <= prep_q.seg_addr;
+    end else if (w_step) begin
+      win_addr_q <= win_addr_q + stride_times(ctx_q.mult, 4'(win_step_segs));
+    end
+    if (w_lead_search) begin
+      lead_seg_q   <= lead_seg;
+      lead_found_q <= lead_found;
+    end
+  end
+
+  // address adders
+
+  logic      a_valid_q;
+  window_t   a_q;
+  logic      a_adv;
+  logic      o_free;
+  elem_req_t o_d;
+
+  assign a_free = !a_valid_q || a_adv;
+  assign a_adv  = a_valid_q && o_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+    end else if (w_emit) begin
+      a_valid_q <= 1'b1;
+    end else if (a_adv) begin
+      a_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_emit) begin
+      a_q <= w_win;
+    end
+  end
+
+  always_comb begin
+    o_d = '0;
+    o_d.tag = a_q.slot;
+    o_d.store = a_q.store;
+    o_d.fof = a_q.fof;
+    o_d.size = a_q.size;
+    o_d.last = a_q.last;
+    for (int l = 0; l < Lanes; l++) begin
+      o_d.lane[l].active = a_q.lane[l].active;
+      o_d.lane[l].idx = a_q.lane[l].k;
+      o_d.lane[l].va = a_q.x + a_q.y[a_q.lane[l].seg] + va_t'(a_q.lane[l].off);
+    end
+  end
+
+  // wrap check and output
+
+  logic                  o_valid_q;
+  elem_req_t             o_q;
+  lsu_slot_t             o_state;
+  logic      [Lanes-1:0] o_wrap;
+  logic      [Lanes-1:0] o_keep;
+  logic                  o_wrap_any;
+  logic      [LaneW-1:0] o_wrap_lane;
+  logic                  o_end;
+  logic                  o_drop;
+  logic                  o_load;
+  logic                  elem_free;
+  logic                  elem_valid_q;
+  elem_req_t             elem_q;
+  elem_req_t             elem_d;
+
+  assign o_state   = slot_i[o_q.tag];
+  assign elem_free = !elem_valid_q || elem_ready_i;
+
+  always_comb begin
+    logic [WrapLowW:0] size_less;
+    logic              seen;
+    size_less = (WrapLowW + 1)'((1 << o_q.size) - 1);
+    seen = 1'b0;
+    for (int l = 0; l < Lanes; l++) begin
+      o_wrap[l] = o_q.lane[l].active && (&o_q.lane[l].va[VaW-1:WrapLowW]) &&
+          (({1'b0, o_q.lane[l].va[WrapLowW-1:0]} + size_less) > (WrapLowW + 1)'(7));
+      seen = seen || o_wrap[l];
+      o_keep[l] = o_q.lane[l].active && !seen;
+    end
+    o_wrap_any  = |o_wrap;
+    o_wrap_lane = lowest8(o_wrap);
+  end
+
+  // A stopped slot keeps only its last beat, emptied, and only when it has offered one.
+  always_comb begin
+    logic stopped_here;
+    stopped_here = o_valid_q && !closed_q[o_q.tag] && o_state.stop;
+    o_end = stopped_here && o_q.last && offered_q[o_q.tag];
+    o_drop = o_valid_q && (closed_q[o_q.tag] || (stopped_here && !o_end));
+    o_load = o_valid_q && !o_drop && elem_free &&
+        (o_end || ((!o_q.store || o_state.committed) && (offered_q[o_q.tag] || !first_hold_i)));
+  end
+
+  assign o_free = !o_valid_q || o_drop || o_load;
+
+  always_comb begin
+    elem_d = o_q;
+    for (int l = 0; l < Lanes; l++) begin
+      elem_d.lane[l].active = o_keep[l] && !o_end;
+    end
+    elem_d.last = o_q.last || o_wrap_any || o_end;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      o_valid_q <= 1'b0;
+    end else if (a_adv) begin
+      o_valid_q <= 1'b1;
+    end else if (o_drop || o_load) begin
+      o_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (a_adv) begin
+      o_q <= o_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      elem_valid_q <= 1'b0;
+    end else if (o_load) begin
+      elem_valid_q <= 1'b1;
+    end else if (elem_ready_i) begin
+      elem_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (o_load) begin
+      elem_q <= elem_d;
+    end
+  end
+
+  assign elem_valid_o = elem_valid_q;
+  assign elem_o = elem_q;
+
+  // first beats and wrap faults
+
+  logic       beat_first_q;
+  tag_t       beat_first_slot_q;
+  logic       fault_valid_q;
+  lsu_fault_t fault_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_first_q <= 1'b0;
+      beat_first_slot_q <= '0;
+      fault_valid_q <= 1'b0;
+    end else begin
+      beat_first_q <= o_load && !offered_q[o_q.tag];
+      if (o_load) begin
+        beat_first_slot_q <= o_q.tag;
+      end
+      fault_valid_q <= o_load && !o_end && o_wrap_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (o_load) begin
+      fault_q.slot <= o_q.tag;
+      fault_q.k <= o_q.lane[o_wrap_lane].idx;
+      fault_q.cause <= o_q.store ? LsuCauseStoreMisaligned : LsuCauseLoadMisaligned;
+      fault_q.part2 <= 1'b0;
+      fault_q.tval_valid <= 1'b1;
+      fault_q.tval <= o_q.lane[o_wrap_lane].va;
+    end
+  end
+
+  assign beat_first_o = beat_first_q;
+  assign beat_first_slot_o = beat_first_slot_q;
+  assign agu_fault_valid_o = fault_valid_q;
+  assign agu_fault_o = fault_q;
+
+  // per-slot progress
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_seen_q <= '0;
+      offered_q <= '0;
+      closed_q <= '0;
+      done_q <= '1;
+    end else begin
+      for (int s = 0; s < LsuSlots; s++) begin
+        if (alloc_hit[s]) begin
+          setup_seen_q[s] <= 1'b0;
+          offered_q[s] <= 1'b0;
+          closed_q[s] <= 1'b0;
+          done_q[s] <= 1'b0;
+        end else begin
+          if (setup_fire && setup_ptr_q == tag_t'(s)) begin
+            setup_seen_q[s] <= 1'b1;
+          end
+          if (o_load && o_q.tag == tag_t'(s)) begin
+            offered_q[s] <= 1'b1;
+            if (elem_d.last) begin
+              closed_q[s] <= 1'b1;
+            end
+          end
+          if (o_drop && o_q.tag == tag_t'(s) && o_q.last && !closed_q[s]) begin
+            closed_q[s] <= 1'b1;
+            done_q[s]   <= 1'b1;
+          end
+          if (elem_valid_q && elem_ready_i && elem_q.last && elem_q.tag == tag_t'(s)) begin
+            done_q[s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < LsuSlots; s++) begin
+      agu_idle_o[s] = done_q[s] && !alloc_hit[s];
+    end
+  end
+
+  // unused fields
+  logic unused_bits;
+  assign unused_bits = ^{u_ins.form, u_ins.store, u_ins.fof, u_ins.idx_eew, u_ins.emul,
+      u_ins.idx_emul, u_state.committed, u_state.killed, u_state.fault, u_state.fault_k,
+      p_ins.form, p_ins.store, p_ins.fof, p_ins.idx_eew, p_ins.emul, p_ins.idx_emul,
+      p_ins.masked, p_ins.evl, p_ins.vstart, p_ins.base[VaW-1:RunW], p_ins.stride,
+      ctx_q.first_seg, ctx_q.seg_addr, ctx_ins_q.emul, ctx_ins_q.vstart, ctx_ins_q.stride,
+      ctx_state.valid, ctx_state.committed, ctx_state.fault, ctx_state.fault_k,
+      o_state.valid, o_state.killed, o_state.fault, o_state.fault_k};
+
+  // build checks
+  if (Cfg.index_regs < 1) begin : g_index_regs_check
+    $error("the address generator needs at least one index register ahead");
+  end
+  if (Lanes != 8 || MaxSegs != 512) begin : g_shape_check
+    $error("the window and segment search are built for eight lanes and 512 segments");
+  end
+
+`ifndef SYNTHESIS
+
+  // element port order
+  logic      stall_q;
+  logic      hold_q;
+  elem_req_t stall_elem_q;
+  logic      open_q;
+  tag_t      open_tag_q;
+  logic      open_seen_q;
+  elem_idx_t open_high_q;
+  logic      beat_sorted;
+  logic      beat_any;
+  elem_idx_t beat_low;
+  elem_idx_t beat_high;
+  logic      beat_wraps;
+
+  always_comb begin
+    beat_any = 1'b0;
+    beat_sorted = 1'b1;
+    beat_wraps = 1'b0;
+    beat_low = '0;
+    beat_high = '0;
+    for (int l = 0; l < Lanes; l++) begin
+      if (elem_q.lane[l].active) begin
+        if (!beat_any) begin
+          beat_low = elem_q.lane[l].idx;
+        end else if (elem_q.lane[l].idx <= beat_high) begin
+          beat_sorted = 1'b0;
+        end
+        beat_any  = 1'b1;
+        beat_high = elem_q.lane[l].idx;
+        if ((&elem_q.lane[l].va[VaW-1:WrapLowW]) &&
+            (({1'b0, elem_q.lane[l].va[WrapLowW-1:0]} + ((WrapLowW + 1)'(1) << elem_q.size)) >
+             (WrapLowW + 1)'(8))) begin
+          beat_wraps = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stall_q <= 1'b0;
+      hold_q <= 1'b0;
+      open_q <= 1'b0;
+      open_tag_q <= '0;
+      open_seen_q <= 1'b0;
+      open_high_q <= '0;
+    end else begin
+      stall_q <= elem_valid_o && !elem_ready_i;
+      hold_q  <= first_hold_i;
+      if (elem_valid_o && elem_ready_i) begin
+        open_q <= !elem_o.last;
+        open_tag_q <= elem_o.tag;
+        if (!open_q) begin
+          open_seen_q <= beat_any;
+        end else if (beat_any) begin
+          open_seen_q <= 1'b1;
+        end
+        if (beat_any) begin
+          open_high_q <= beat_high;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    stall_elem_q <= elem_o;
+  end
+
+  // the linter counts the reset of this check as a synchronous use of rst_ni
+  // verilator lint_off SYNCASYNCNET
+  elem_stable_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stall_q |-> elem_valid_o && elem_o == stall_elem_q);
+  // verilator lint_on SYNCASYNCNET
+
+  elem_lane_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) elem_valid_o |-> beat_sorted);
+
+  elem_beat_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o && open_q && open_seen_q && beat_any |-> beat_low > open_high_q);
+
+  elem_contiguous_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o && open_q |-> elem_o.tag == open_tag_q);
+
+  elem_no_wrap_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) elem_valid_o |-> !beat_wraps);
+
+  elem_store_commit_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o && elem_o.store |-> slot_i[elem_o.tag].committed);
+
+  elem_fof_load_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o && elem_o.fof |-> !elem_o.store);
+
+  elem_slot_valid_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    elem_valid_o |-> slot_i[elem_o.tag].valid && !agu_idle_o[elem_o.tag]);
+
+  first_hold_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beat_first_o |-> !hold_q);
+
+  first_beat_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_first_o |-> elem_valid_o && !open_q && elem_o.tag == beat_first_slot_o);
+
+  fault_last_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    agu_fault_valid_o |-> elem_valid_o && elem_o.last && elem_o.tag == agu_fault_o.slot);
+
+  // index registers come in group order, one pop each
+  idx_pop_head_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idx_pop_o |-> idx_valid_i && idx_i.slot == ctx_slot && !ctx_state.killed);
+
+  idx_pop_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_ours |-> idx_count_t'(idx_i.vreg) == pop_count_q);
+
+  // a window never starts at or past the end of its instruction
+  window_in_range_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_step |-> fields_t'(win_k_q) < ctx_q.fields);
+
+  // sizes the plan rules out
+  instr_legal_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    prep_load |-> setup_q.fields <= fields_t'(MaxSegs));
+
+`endif
+
 endmodule
