@@ -800,15 +800,18 @@ module cvt_lsu_agu
       done_q <= '1;
     end else begin
       for (int s = 0; s < LsuSlots; s++) begin
-        if (alloc_hit[s]) begin
+        // setup can take a slot in its allocation cycle
+        if (setup_fire && setup_ptr_q == tag_t'(s)) begin
+          setup_seen_q[s] <= 1'b1;
+        end else if (alloc_hit[s]) begin
           setup_seen_q[s] <= 1'b0;
+        end
+
+        if (alloc_hit[s]) begin
           offered_q[s] <= 1'b0;
           closed_q[s] <= 1'b0;
           done_q[s] <= 1'b0;
         end else begin
-          if (setup_fire && setup_ptr_q == tag_t'(s)) begin
-            setup_seen_q[s] <= 1'b1;
-          end
           if (o_load && o_q.tag == tag_t'(s)) begin
             offered_q[s] <= 1'b1;
             if (elem_d.last) begin
@@ -829,7 +832,7 @@ module cvt_lsu_agu
 
   always_comb begin
     for (int s = 0; s < LsuSlots; s++) begin
-      agu_idle_o[s] = done_q[s] && !alloc_hit[s];
+      agu_idle_o[s] = done_q[s] && !alloc_hit[s] && !(ctx_valid_q && ctx_slot == tag_t'(s));
     end
   end
 
