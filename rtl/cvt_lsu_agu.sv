@@ -117,19 +117,25 @@ module cvt_lsu_agu
     end
   endfunction
 
-  // The reciprocals are exact for every field index below 512.
+  // Division by 3, 5, 6 and 7 as shift-adds of the reciprocals 1366, 820, 683 and
+  // 586 over 4096, which are exact for every field index below 512.
   function automatic elem_idx_t seg_of_field(elem_idx_t k, logic [2:0] nf);
     logic [ElemIdxW+RecipW-1:0] wide;
+    logic [ElemIdxW+RecipW-1:0] scaled;
     wide = (ElemIdxW + RecipW)'(k);
+    case (nf)
+      3'd2:
+      scaled = (wide << 10) + (wide << 8) + (wide << 6) + (wide << 4) + (wide << 2) + (wide << 1);
+      3'd4: scaled = (wide << 9) + (wide << 8) + (wide << 5) + (wide << 4) + (wide << 2);
+      3'd5: scaled = (wide << 9) + (wide << 7) + (wide << 5) + (wide << 3) + (wide << 1) + wide;
+      default: scaled = (wide << 9) + (wide << 6) + (wide << 3) + (wide << 1);
+    endcase
     case (nf)
       3'd0: seg_of_field = k;
       3'd1: seg_of_field = k >> 1;
-      3'd2: seg_of_field = elem_idx_t'((wide * 21'd1366) >> RecipShift);
       3'd3: seg_of_field = k >> 2;
-      3'd4: seg_of_field = elem_idx_t'((wide * 21'd820) >> RecipShift);
-      3'd5: seg_of_field = elem_idx_t'((wide * 21'd683) >> RecipShift);
-      3'd6: seg_of_field = elem_idx_t'((wide * 21'd586) >> RecipShift);
-      default: seg_of_field = k >> 3;
+      3'd7: seg_of_field = k >> 3;
+      default: seg_of_field = elem_idx_t'(scaled >> RecipShift);
     endcase
   endfunction
 
@@ -209,6 +215,7 @@ module cvt_lsu_agu
   logic      setup_ready;
   logic      setup_fire;
   logic      prep_load;
+  logic      setup_adv;
   instr_t    u_ins;
   lsu_slot_t u_state;
   seg_vec_t  u_active;
@@ -221,7 +228,7 @@ module cvt_lsu_agu
   // a killed slot may never get its mask, so it does not wait for it
   assign setup_ready = u_state.valid && !(setup_seen_q[setup_ptr_q] && !alloc_hit[setup_ptr_q]) &&
       (!u_ins.masked || mask_valid_i[setup_ptr_q] || u_state.stop);
-  assign setup_fire = setup_ready && (!setup_valid_q || prep_load);
+  assign setup_fire = setup_ready && (!setup_valid_q || setup_adv);
 
   always_comb begin
     u_active =
@@ -251,7 +258,7 @@ module cvt_lsu_agu
       end
       if (setup_fire) begin
         setup_valid_q <= 1'b1;
-      end else if (prep_load) begin
+      end else if (setup_adv) begin
         setup_valid_q <= 1'b0;
       end
     end
@@ -269,6 +276,9 @@ module cvt_lsu_agu
   prep_t     prep_q;
   prep_t     prep_d;
   logic      ctx_load;
+  logic      ctx_free;
+  logic      ctx_finish;
+  prep_t     ctx_in;
   instr_t    p_ins;
   run_t      p_page_end;
   run_t      p_distance;
@@ -276,7 +286,6 @@ module cvt_lsu_agu
   elem_idx_t p_first;
 
   assign p_ins = slot_instr_i[setup_q.slot];
-  assign prep_load = setup_valid_q && (!prep_valid_q || ctx_load);
 
   always_comb begin
     p_first = setup_q.first_seg;
@@ -337,7 +346,6 @@ module cvt_lsu_agu
   lsu_slot_t        ctx_state;
   logic             ctx_unit;
   logic             ctx_indexed;
-  logic             ctx_finish;
   vreg_t            ctx_mask;
 
   assign ctx_slot = ctx_q.slot;
@@ -568,7 +576,14 @@ module cvt_lsu_agu
         (pop_count_q + idx_count_t'(idx_pop_o) == idx_regs);
     ctx_finish = ctx_valid_q && gen_done_now && drain_done;
   end
-  assign ctx_load = prep_valid_q && (!ctx_valid_q || ctx_finish);
+
+  // An idle sequencer takes the instruction straight from the second setup stage to
+  // save a cycle of latency. The prepared register only holds the next instruction.
+  assign ctx_free = !ctx_valid_q || ctx_finish;
+  assign ctx_load = ctx_free && (prep_valid_q || setup_valid_q);
+  assign ctx_in = prep_valid_q ? prep_q : prep_d;
+  assign prep_load = setup_valid_q && (prep_valid_q ? ctx_load : !ctx_free);
+  assign setup_adv = prep_load || (ctx_load && !prep_valid_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -584,9 +599,9 @@ module cvt_lsu_agu
       gen_done_q <= 1'b0;
       lead_phase_q <= 1'b0;
       pop_count_q <= '0;
-      win_seg_q <= pos_t'(prep_q.first_seg);
+      win_seg_q <= pos_t'(ctx_in.first_seg);
       win_field_q <= '0;
-      win_k_q <= prep_q.first_k;
+      win_k_q <= ctx_in.first_k;
     end else begin
       if (ctx_finish) begin
         ctx_valid_q <= 1'b0;
@@ -610,9 +625,9 @@ module cvt_lsu_agu
 
   always_ff @(posedge clk_i) begin
     if (ctx_load) begin
-      ctx_q <= prep_q;
-      ctx_ins_q <= slot_instr_i[prep_q.slot];
-      win_addr_q <= prep_q.seg_addr;
+      ctx_q <= ctx_in;
+      ctx_ins_q <= slot_instr_i[ctx_in.slot];
+      win_addr_q <= ctx_in.seg_addr;
     end else if (w_step) begin
       win_addr_q <= win_addr_q + stride_times(ctx_q.mult, 4'(win_step_segs));
     end
@@ -832,7 +847,8 @@ module cvt_lsu_agu
 
   always_comb begin
     for (int s = 0; s < LsuSlots; s++) begin
-      agu_idle_o[s] = done_q[s] && !alloc_hit[s] && !(ctx_valid_q && ctx_slot == tag_t'(s));
+      agu_idle_o[s] = done_q[s] && !alloc_hit[s] && !(ctx_valid_q && ctx_slot == tag_t'(s)) &&
+          !(a_valid_q && a_q.slot == tag_t'(s)) && !(o_valid_q && o_q.tag == tag_t'(s));
     end
   end
 
@@ -985,7 +1001,7 @@ module cvt_lsu_agu
   // sizes the plan rules out
   instr_legal_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    prep_load |-> setup_q.fields <= fields_t'(MaxSegs));
+    setup_adv |-> setup_q.fields <= fields_t'(MaxSegs));
 
 `endif
 

@@ -947,6 +947,23 @@ module tb_lsu_agu;
              ));
       end
     end
+    // latency of an idle unit, from the allocation pulse to the first beat offered
+    begin
+      instr_c unit;
+      instr_c strided;
+      unit = new_instr("latency_unit", FormUnit, 1'b0, 1, 3, 8, 64'h5000, 0);
+      submit(unit);
+      drain();
+      strided = new_instr("latency_strided", FormStrided, 1'b0, 1, 3, 8, 64'h5000, 64'd24);
+      submit(strided);
+      drain();
+      $display("latency: unit-stride %0d cycles, strided %0d cycles",
+               unit.first_cycle - unit.alloc_cycle, strided.first_cycle - strided.alloc_cycle);
+      if (unit.first_cycle - unit.alloc_cycle > 6 || strided.first_cycle - strided.alloc_cycle > 6)
+      begin
+        fail("first beat later than six cycles after allocation");
+      end
+    end
     $display("rate: strided %0d cycles, indexed %0d cycles for 64 fields, gap %0d",
              t[0].last_cycle - t[0].first_cycle + 1, t[3].last_cycle - t[3].first_cycle + 1,
              t[1].first_cycle - t[0].last_cycle);
