@@ -37,7 +37,7 @@ module cvt_lsu_agu
   localparam int unsigned SegPosW = LaneW + 1;
   localparam int unsigned MaxSegs = VlenBits;
   localparam int unsigned PosW = ElemIdxW + 1;
-  localparam int unsigned FieldsW = PgOffW + 1;
+  localparam int unsigned FieldsW = PosW + 3;
   localparam int unsigned RunW = PgOffW + 1;
   localparam int unsigned FieldOffW = 6;
   localparam int unsigned ChunkBits = 64;

@@ -92,14 +92,14 @@ module tb_lsu_agu;
     int              alloc_cycle;
   endclass
 
-  function automatic longint unsigned index_value(instr_c t, int seg);
+  function automatic longint unsigned index_value(instr_c instr, int seg);
     int per_reg;
     int width;
     vreg_t shifted;
     longint unsigned value;
-    per_reg = 64 >> t.ins.idx_eew;
-    width   = 8 << t.ins.idx_eew;
-    shifted = t.regs[seg/per_reg] >> ((seg % per_reg) * width);
+    per_reg = 64 >> instr.ins.idx_eew;
+    width   = 8 << instr.ins.idx_eew;
+    shifted = instr.regs[seg/per_reg] >> ((seg % per_reg) * width);
     value   = shifted[63:0];
     if (width < 64) begin
       value = value & ((64'd1 << width) - 1);
@@ -109,31 +109,31 @@ module tb_lsu_agu;
 
   // Reference stream: every active field in field order, the unit-stride forms
   // keeping a field only when it touches a page that no earlier field touched.
-  function automatic void build_expected(instr_c t);
+  function automatic void build_expected(instr_c instr);
     int fields;
     longint unsigned size;
     longint unsigned va;
     longint unsigned page_first;
     longint unsigned page_last;
     bit led[longint unsigned];
-    fields = t.ins.nf + 1;
-    size   = 64'd1 << t.ins.eew;
-    t.exp_k.delete();
-    t.exp_va.delete();
-    t.exp_fault = 1'b0;
-    for (int i = int'(t.ins.vstart); i < int'(t.ins.evl); i++) begin
-      if (t.ins.masked && !t.mask[i]) begin
+    fields = instr.ins.nf + 1;
+    size   = 64'd1 << instr.ins.eew;
+    instr.exp_k.delete();
+    instr.exp_va.delete();
+    instr.exp_fault = 1'b0;
+    for (int i = int'(instr.ins.vstart); i < int'(instr.ins.evl); i++) begin
+      if (instr.ins.masked && !instr.mask[i]) begin
         continue;
       end
       for (int f = 0; f < fields; f++) begin
         int k;
         k = i * fields + f;
-        case (t.ins.form)
-          FormUnit: va = t.ins.base + longint'(k) * size;
-          FormStrided: va = t.ins.base + longint'(i) * t.ins.stride + longint'(f) * size;
-          default: va = t.ins.base + index_value(t, i) + longint'(f) * size;
+        case (instr.ins.form)
+          FormUnit: va = instr.ins.base + longint'(k) * size;
+          FormStrided: va = instr.ins.base + longint'(i) * instr.ins.stride + longint'(f) * size;
+          default: va = instr.ins.base + index_value(instr, i) + longint'(f) * size;
         endcase
-        if (t.ins.form == FormUnit) begin
+        if (instr.ins.form == FormUnit) begin
           page_first = va >> PgOffW;
           page_last  = (va + size - 1) >> PgOffW;
           if (led.exists(page_first) && led.exists(page_last)) begin
@@ -143,13 +143,13 @@ module tb_lsu_agu;
           led[page_last]  = 1'b1;
         end
         if (va + size - 1 < va) begin
-          t.exp_fault = 1'b1;
-          t.exp_fault_k = k;
-          t.exp_fault_va = va;
+          instr.exp_fault = 1'b1;
+          instr.exp_fault_k = k;
+          instr.exp_fault_va = va;
           return;
         end
-        t.exp_k.push_back(k);
-        t.exp_va.push_back(va);
+        instr.exp_k.push_back(k);
+        instr.exp_va.push_back(va);
       end
     end
   endfunction
@@ -197,61 +197,64 @@ module tb_lsu_agu;
   endfunction
 
   // per-instruction final check
-  task automatic check_done(instr_c t);
+  task automatic check_done(instr_c instr);
     bit prefix_ok;
-    prefix_ok = t.got_k.size() <= t.exp_k.size();
-    for (int n = 0; n < t.got_k.size() && prefix_ok; n++) begin
-      prefix_ok = t.got_k[n] == t.exp_k[n] && t.got_va[n] == t.exp_va[n];
+    prefix_ok = instr.got_k.size() <= instr.exp_k.size();
+    for (int n = 0; n < instr.got_k.size() && prefix_ok; n++) begin
+      prefix_ok = instr.got_k[n] == instr.exp_k[n] && instr.got_va[n] == instr.exp_va[n];
     end
-    if (t.killed || t.stopped) begin
+    if (instr.killed || instr.stopped) begin
       if (!prefix_ok) begin
-        fail($sformatf("%s: stopped stream is not a prefix of the reference", t.name));
+        fail($sformatf("%s: stopped stream is not a prefix of the reference", instr.name));
       end
-      if (t.killed && t.beats == 0 && t.closed) begin
-        fail($sformatf("%s: killed without beats but closed", t.name));
+      if (instr.killed && instr.beats == 0 && instr.closed) begin
+        fail($sformatf("%s: killed without beats but closed", instr.name));
       end
-      if (t.got_fault && (!t.exp_fault || t.got_fault_k != t.exp_fault_k)) begin
-        fail($sformatf("%s: wrong wrap fault after stop", t.name));
+      if (instr.got_fault && (!instr.exp_fault || instr.got_fault_k != instr.exp_fault_k)) begin
+        fail($sformatf("%s: wrong wrap fault after stop", instr.name));
       end
     end else begin
-      if (!t.closed) begin
-        fail($sformatf("%s: no last beat", t.name));
+      if (!instr.closed) begin
+        fail($sformatf("%s: no last beat", instr.name));
       end
-      if (!prefix_ok || t.got_k.size() != t.exp_k.size()) begin
+      if (!prefix_ok || instr.got_k.size() != instr.exp_k.size()) begin
         fail($sformatf(
              "%s: got %0d fields, expected %0d (or a field differs)",
-             t.name,
-             t.got_k.size(),
-             t.exp_k.size()
+             instr.name,
+             instr.got_k.size(),
+             instr.exp_k.size()
              ));
-        for (int n = 0; n < t.exp_k.size() || n < t.got_k.size(); n++) begin
+        for (int n = 0; n < instr.exp_k.size() || n < instr.got_k.size(); n++) begin
           $display("  %0d: exp k %0d va %h | got k %0d va %h", n,
-                   n < t.exp_k.size() ? t.exp_k[n] : -1, n < t.exp_va.size() ? t.exp_va[n] : 0,
-                   n < t.got_k.size() ? t.got_k[n] : -1, n < t.got_va.size() ? t.got_va[n] : 0);
+                   n < instr.exp_k.size() ? instr.exp_k[n] : -1,
+                   n < instr.exp_va.size() ? instr.exp_va[n] : 0,
+                   n < instr.got_k.size() ? instr.got_k[n] : -1,
+                   n < instr.got_va.size() ? instr.got_va[n] : 0);
         end
       end
-      if (t.got_fault != t.exp_fault) begin
-        fail($sformatf("%s: wrap fault %0d, expected %0d", t.name, t.got_fault, t.exp_fault));
-      end else if (t.exp_fault) begin
-        if (t.got_fault_k != t.exp_fault_k || t.got_fault_va != t.exp_fault_va) begin
+      if (instr.got_fault != instr.exp_fault) begin
+        fail($sformatf(
+             "%s: wrap fault %0d, expected %0d", instr.name, instr.got_fault, instr.exp_fault));
+      end else if (instr.exp_fault) begin
+        if (instr.got_fault_k != instr.exp_fault_k || instr.got_fault_va != instr.exp_fault_va) begin
           fail($sformatf(
                "%s: wrap fault at %0d/%h, expected %0d/%h",
-               t.name,
-               t.got_fault_k,
-               t.got_fault_va,
-               t.exp_fault_k,
-               t.exp_fault_va
+               instr.name,
+               instr.got_fault_k,
+               instr.got_fault_va,
+               instr.exp_fault_k,
+               instr.exp_fault_va
                ));
         end
-        if (t.got_cause != (t.ins.store ? LsuCauseStoreMisaligned : LsuCauseLoadMisaligned)) begin
-          fail($sformatf("%s: wrap fault cause %0d", t.name, t.got_cause));
+        if (instr.got_cause != (instr.ins.store ? LsuCauseStoreMisaligned : LsuCauseLoadMisaligned)) begin
+          fail($sformatf("%s: wrap fault cause %0d", instr.name, instr.got_cause));
         end
-        if (!t.last_empty && t.exp_k.size() == 0) begin
-          fail($sformatf("%s: a wrap at the first field needs an empty last beat", t.name));
+        if (!instr.last_empty && instr.exp_k.size() == 0) begin
+          fail($sformatf("%s: a wrap at the first field needs an empty last beat", instr.name));
         end
       end
-      if (t.exp_k.size() == 0 && !t.exp_fault && (t.beats != 1 || !t.last_empty)) begin
-        fail($sformatf("%s: no active field needs exactly one empty last beat", t.name));
+      if (instr.exp_k.size() == 0 && !instr.exp_fault && (instr.beats != 1 || !instr.last_empty)) begin
+        fail($sformatf("%s: no active field needs exactly one empty last beat", instr.name));
       end
     end
   endtask
@@ -290,13 +293,13 @@ module tb_lsu_agu;
 
       // first beats
       if (beat_first) begin
-        instr_c t;
-        t = slot_obj[beat_first_slot];
-        if (t == null || t.first_seen || elem.tag != beat_first_slot) begin
+        instr_c instr;
+        instr = slot_obj[beat_first_slot];
+        if (instr == null || instr.first_seen || elem.tag != beat_first_slot) begin
           fail("unexpected first beat pulse");
         end else begin
-          t.first_seen  = 1'b1;
-          t.first_cycle = cycle;
+          instr.first_seen  = 1'b1;
+          instr.first_cycle = cycle;
         end
       end
 
@@ -312,39 +315,39 @@ module tb_lsu_agu;
 
       // beats
       if (elem_valid && elem_ready) begin
-        instr_c t;
-        t = slot_obj[elem.tag];
-        if (t == null) begin
+        instr_c instr;
+        instr = slot_obj[elem.tag];
+        if (instr == null) begin
           fail($sformatf("beat of free slot %0d", elem.tag));
         end else begin
-          if (!t.first_seen) begin
-            fail($sformatf("%s: beat before its first beat pulse", t.name));
+          if (!instr.first_seen) begin
+            fail($sformatf("%s: beat before its first beat pulse", instr.name));
           end
-          if (t.closed) begin
-            fail($sformatf("%s: beat after the last beat", t.name));
+          if (instr.closed) begin
+            fail($sformatf("%s: beat after the last beat", instr.name));
           end
-          if (t.seq < last_seq) begin
-            fail($sformatf("%s: beat out of program order", t.name));
+          if (instr.seq < last_seq) begin
+            fail($sformatf("%s: beat out of program order", instr.name));
           end
-          last_seq = t.seq;
-          if (elem.store != t.ins.store || elem.size != t.ins.eew ||
-              elem.fof != (t.ins.fof && !t.ins.store)) begin
-            fail($sformatf("%s: beat flags", t.name));
+          last_seq = instr.seq;
+          if (elem.store != instr.ins.store || elem.size != instr.ins.eew ||
+              elem.fof != (instr.ins.fof && !instr.ins.store)) begin
+            fail($sformatf("%s: beat flags", instr.name));
           end
           for (int l = 0; l < NumLanes; l++) begin
             if (elem.lane[l].active) begin
-              t.got_k.push_back(int'(elem.lane[l].idx));
-              t.got_va.push_back(elem.lane[l].va);
+              instr.got_k.push_back(int'(elem.lane[l].idx));
+              instr.got_va.push_back(elem.lane[l].va);
             end
           end
-          t.beats++;
-          t.last_cycle = cycle;
+          instr.beats++;
+          instr.last_cycle = cycle;
           if (elem.last) begin
-            t.closed = 1'b1;
-            t.last_empty = 1'b1;
+            instr.closed = 1'b1;
+            instr.last_empty = 1'b1;
             for (int l = 0; l < NumLanes; l++) begin
               if (elem.lane[l].active) begin
-                t.last_empty = 1'b0;
+                instr.last_empty = 1'b0;
               end
             end
             since_last[elem.tag] = 0;
@@ -354,15 +357,15 @@ module tb_lsu_agu;
 
       // wrap faults
       if (agu_fault_valid) begin
-        instr_c t;
-        t = slot_obj[agu_fault.slot];
-        if (t == null || t.got_fault || !agu_fault.tval_valid || agu_fault.part2) begin
+        instr_c instr;
+        instr = slot_obj[agu_fault.slot];
+        if (instr == null || instr.got_fault || !agu_fault.tval_valid || agu_fault.part2) begin
           fail("unexpected wrap fault report");
         end else begin
-          t.got_fault = 1'b1;
-          t.got_fault_k = int'(agu_fault.k);
-          t.got_fault_va = agu_fault.tval;
-          t.got_cause = agu_fault.cause;
+          instr.got_fault = 1'b1;
+          instr.got_fault_k = int'(agu_fault.k);
+          instr.got_fault_va = agu_fault.tval;
+          instr.got_cause = agu_fault.cause;
         end
       end
 
@@ -444,24 +447,24 @@ module tb_lsu_agu;
         s = free_ptr;
         if (slot_obj[s] != null && slot[s].valid && agu_idle[s] &&
             since_last[s] >= slot_obj[s].free_delay && !alloc_valid) begin
-          instr_c t;
-          t = slot_obj[s];
-          if (!t.killed && !t.closed) begin
-            fail($sformatf("%s: idle without a last beat", t.name));
+          instr_c instr;
+          instr = slot_obj[s];
+          if (!instr.killed && !instr.closed) begin
+            fail($sformatf("%s: idle without a last beat", instr.name));
           end
-          if (!t.killed) begin
+          if (!instr.killed) begin
             foreach (fifo[e]) begin
               if (fifo[e].slot == tag_t'(s)) begin
-                fail($sformatf("%s: index register left unpopped", t.name));
+                fail($sformatf("%s: index register left unpopped", instr.name));
               end
             end
             foreach (fetch_list[e]) begin
               if (fetch_list[e].slot == tag_t'(s)) begin
-                fail($sformatf("%s: index register never fetched", t.name));
+                fail($sformatf("%s: index register never fetched", instr.name));
               end
             end
           end
-          check_done(t);
+          check_done(instr);
           slot_next[s] = '0;
           mask_valid[s] <= 1'b0;
           slot_obj[s] = null;
@@ -475,26 +478,26 @@ module tb_lsu_agu;
       // allocation
       alloc_valid <= 1'b0;
       if (pending.size() > 0 && slot_obj[alloc_ptr] == null && !slot[alloc_ptr].valid) begin
-        instr_c t;
-        t = pending.pop_front();
-        t.alloc_cycle = cycle;
-        slot_obj[alloc_ptr] = t;
-        slot_instr[alloc_ptr] <= t.ins;
-        mask[alloc_ptr] <= t.ins.masked ? t.mask : '1;
+        instr_c instr;
+        instr = pending.pop_front();
+        instr.alloc_cycle = cycle;
+        slot_obj[alloc_ptr] = instr;
+        slot_instr[alloc_ptr] <= instr.ins;
+        mask[alloc_ptr] <= instr.ins.masked ? instr.mask : '1;
         slot_next[alloc_ptr] = '0;
         slot_next[alloc_ptr].valid = 1'b1;
         alloc_valid <= 1'b1;
         alloc_slot  <= tag_t'(alloc_ptr);
         since_alloc[alloc_ptr] = 0;
         since_last[alloc_ptr]  = 0;
-        if (t.ins.form == FormIdxUnord || t.ins.form == FormIdxOrd) begin
-          for (int r = 0; r < (1 << t.ins.idx_emul); r++) begin
-            fifo_entry_t e;
-            e.slot = tag_t'(alloc_ptr);
-            e.vreg = r;
-            e.data = t.regs[r];
-            e.ready_at = 0;
-            fetch_list.push_back(e);
+        if (instr.ins.form == FormIdxUnord || instr.ins.form == FormIdxOrd) begin
+          for (int r = 0; r < (1 << instr.ins.idx_emul); r++) begin
+            fifo_entry_t entry;
+            entry.slot = tag_t'(alloc_ptr);
+            entry.vreg = r;
+            entry.data = instr.regs[r];
+            entry.ready_at = 0;
+            fetch_list.push_back(entry);
           end
         end
         alloc_ptr = (alloc_ptr + 1) % Slots;
@@ -512,10 +515,10 @@ module tb_lsu_agu;
 
       // index prefetch on credits, a fixed latency behind
       if (fetch_list.size() > 0 && fifo.size() < FifoDepth && $urandom_range(99) < fetch_pct) begin
-        fifo_entry_t e;
-        e = fetch_list.pop_front();
-        e.ready_at = cycle + FetchLatency;
-        fifo.push_back(e);
+        fifo_entry_t entry;
+        entry = fetch_list.pop_front();
+        entry.ready_at = cycle + FetchLatency;
+        fifo.push_back(entry);
       end
       if (fifo.size() > 0 && fifo[0].ready_at <= cycle + 1) begin
         idx_valid <= 1'b1;
@@ -548,37 +551,37 @@ module tb_lsu_agu;
 
   function automatic instr_c new_instr(string name, lsu_form_e form, bit store, int nf, int eew,
                                        int evl, longint unsigned base, longint unsigned stride);
-    instr_c t;
-    t = new();
-    t.seq = next_seq++;
-    t.name = $sformatf("%s#%0d", name, t.seq);
-    t.ins = '0;
-    t.ins.form = form;
-    t.ins.store = store;
-    t.ins.nf = 3'(nf - 1);
-    t.ins.eew = 2'(eew);
-    t.ins.evl = evl_t'(evl);
-    t.ins.base = base;
-    t.ins.stride = stride;
-    t.ins.emul = 2'd3;
-    t.ins.idx_emul = 2'd0;
-    t.mask = '1;
-    t.mask_delay = 1;
-    t.commit_delay = 0;
-    t.free_delay = 2;
-    return t;
+    instr_c instr;
+    instr = new();
+    instr.seq = next_seq++;
+    instr.name = $sformatf("%s#%0d", name, instr.seq);
+    instr.ins = '0;
+    instr.ins.form = form;
+    instr.ins.store = store;
+    instr.ins.nf = 3'(nf - 1);
+    instr.ins.eew = 2'(eew);
+    instr.ins.evl = evl_t'(evl);
+    instr.ins.base = base;
+    instr.ins.stride = stride;
+    instr.ins.emul = 2'd3;
+    instr.ins.idx_emul = 2'd0;
+    instr.mask = '1;
+    instr.mask_delay = 1;
+    instr.commit_delay = 0;
+    instr.free_delay = 2;
+    return instr;
   endfunction
 
-  function automatic void set_index(instr_c t, int idx_eew, int idx_regs_log2,
+  function automatic void set_index(instr_c instr, int idx_eew, int idx_regs_log2,
                                     longint unsigned values[$]);
     int per_reg;
     int width;
-    t.ins.idx_eew = 2'(idx_eew);
-    t.ins.idx_emul = 2'(idx_regs_log2);
+    instr.ins.idx_eew = 2'(idx_eew);
+    instr.ins.idx_emul = 2'(idx_regs_log2);
     per_reg = 64 >> idx_eew;
     width = 8 << idx_eew;
     for (int r = 0; r < GroupRegs; r++) begin
-      t.regs[r] = '0;
+      instr.regs[r] = '0;
     end
     foreach (values[n]) begin
       vreg_t field;
@@ -586,14 +589,14 @@ module tb_lsu_agu;
       if (width < 64) begin
         field = field & ((vreg_t'(1) << width) - 1);
       end
-      t.regs[n/per_reg] = t.regs[n/per_reg] | (field << ((n % per_reg) * width));
+      instr.regs[n/per_reg] = instr.regs[n/per_reg] | (field << ((n % per_reg) * width));
     end
   endfunction
 
-  task automatic submit(instr_c t);
-    build_expected(t);
-    pending.push_back(t);
-    all_instr.push_back(t);
+  task automatic submit(instr_c instr);
+    build_expected(instr);
+    pending.push_back(instr);
+    all_instr.push_back(instr);
   endtask
 
   task automatic drain();
@@ -626,7 +629,7 @@ module tb_lsu_agu;
   endfunction
 
   function automatic instr_c random_instr();
-    instr_c t;
+    instr_c instr;
     lsu_form_e form;
     int nf;
     int eew;
@@ -661,19 +664,19 @@ module tb_lsu_agu;
       4: stride = 64'd4096 - $urandom_range(8);
       default: stride = rand64();
     endcase
-    t = new_instr("random", form, $urandom_range(3) == 0, nf, eew, evl, base, stride);
-    t.ins.emul = 2'(emul);
-    t.ins.fof = form == FormUnit && !t.ins.store && $urandom_range(3) == 0;
+    instr = new_instr("random", form, $urandom_range(3) == 0, nf, eew, evl, base, stride);
+    instr.ins.emul = 2'(emul);
+    instr.ins.fof = form == FormUnit && !instr.ins.store && $urandom_range(3) == 0;
     if ($urandom_range(4) == 0) begin
-      t.ins.vstart = elem_idx_t'($urandom_range(evl + 2 > 511 ? 511 : evl + 2));
+      instr.ins.vstart = elem_idx_t'($urandom_range(evl + 2 > 511 ? 511 : evl + 2));
     end
     if ($urandom_range(2) == 0) begin
-      t.ins.masked = 1'b1;
+      instr.ins.masked = 1'b1;
       pick = $urandom_range(4);
       for (int i = 0; i < VlenBits; i++) begin
-        t.mask[i] = $urandom_range(3) >= pick;
+        instr.mask[i] = $urandom_range(3) >= pick;
       end
-      t.mask_delay = $urandom_range(1, 8);
+      instr.mask_delay = $urandom_range(1, 8);
     end
     if (form == FormIdxUnord || form == FormIdxOrd) begin
       int idx_eew;
@@ -686,9 +689,9 @@ module tb_lsu_agu;
         evl  = evl / 2;
         regs = ((evl << idx_eew) + 63) / 64;
       end
-      t.ins.evl = evl_t'(evl);
-      if (t.ins.vstart > evl + 2) begin
-        t.ins.vstart = '0;
+      instr.ins.evl = evl_t'(evl);
+      if (instr.ins.vstart > evl + 2) begin
+        instr.ins.vstart = '0;
       end
       regs_log2 = regs <= 1 ? 0 : regs <= 2 ? 1 : regs <= 4 ? 2 : 3;
       if (regs_log2 < 3 && $urandom_range(3) == 0) begin
@@ -697,176 +700,177 @@ module tb_lsu_agu;
       for (int i = 0; i < ((64 << regs_log2) >> idx_eew); i++) begin
         values.push_back($urandom_range(5) == 0 ? 64'd0 - $urandom_range(64) : rand64());
       end
-      set_index(t, idx_eew, regs_log2, values);
+      set_index(instr, idx_eew, regs_log2, values);
     end
-    t.commit_delay = $urandom_range(3) == 0 ? $urandom_range(30) : $urandom_range(2);
-    t.free_delay   = $urandom_range(1, 6);
-    return t;
+    instr.commit_delay = $urandom_range(3) == 0 ? $urandom_range(30) : $urandom_range(2);
+    instr.free_delay   = $urandom_range(1, 6);
+    return instr;
   endfunction
 
   // directed cases
 
   task automatic directed_leaders();
-    instr_c t;
+    instr_c instr;
     // EEW 64 run whose third field straddles into the second page
-    t = new_instr("leader_straddle", FormUnit, 1'b0, 1, 3, 16, 64'h0000_0000_1000_0fec, 0);
-    submit(t);
+    instr = new_instr("leader_straddle", FormUnit, 1'b0, 1, 3, 16, 64'h0000_0000_1000_0fec, 0);
+    submit(instr);
     // the straddling field masked off, so the next field leads the second page
-    t = new_instr("leader_masked", FormUnit, 1'b0, 1, 3, 16, 64'h0000_0000_1000_0fec, 0);
-    t.ins.masked = 1'b1;
-    t.mask = ~vreg_t'(4);
-    t.mask_delay = 5;
-    submit(t);
+    instr = new_instr("leader_masked", FormUnit, 1'b0, 1, 3, 16, 64'h0000_0000_1000_0fec, 0);
+    instr.ins.masked = 1'b1;
+    instr.mask = ~vreg_t'(4);
+    instr.mask_delay = 5;
+    submit(instr);
     // the first active field straddles and leads both pages
-    t = new_instr("leader_first_straddles", FormUnit, 1'b0, 1, 3, 16, 64'h0000_0000_1000_0fec, 0);
-    t.ins.masked = 1'b1;
-    t.mask = ~vreg_t'(3);
-    submit(t);
+    instr =
+        new_instr("leader_first_straddles", FormUnit, 1'b0, 1, 3, 16, 64'h0000_0000_1000_0fec, 0);
+    instr.ins.masked = 1'b1;
+    instr.mask = ~vreg_t'(3);
+    submit(instr);
     // segments, NF 3 EEW 32: field 7 (segment 2, field 1) straddles
-    t = new_instr("leader_seg", FormUnit, 1'b0, 3, 2, 20, 64'h0000_0040_0000_1fe2, 0);
-    t.ins.emul = 2'd0;
-    submit(t);
+    instr = new_instr("leader_seg", FormUnit, 1'b0, 3, 2, 20, 64'h0000_0040_0000_1fe2, 0);
+    instr.ins.emul = 2'd0;
+    submit(instr);
     // segment 2 masked off, so segment 3 leads the second page
-    t = new_instr("leader_seg_masked", FormUnit, 1'b1, 3, 2, 20, 64'h0000_0040_0000_1fe2, 0);
-    t.ins.emul = 2'd0;
-    t.ins.masked = 1'b1;
-    t.mask = ~vreg_t'(4);
-    t.commit_delay = 12;
-    submit(t);
+    instr = new_instr("leader_seg_masked", FormUnit, 1'b1, 3, 2, 20, 64'h0000_0040_0000_1fe2, 0);
+    instr.ins.emul = 2'd0;
+    instr.ins.masked = 1'b1;
+    instr.mask = ~vreg_t'(4);
+    instr.commit_delay = 12;
+    submit(instr);
     // vstart past the page boundary: one page, one leader
-    t = new_instr("leader_vstart", FormUnit, 1'b0, 3, 2, 20, 64'h0000_0040_0000_1fe2, 0);
-    t.ins.emul = 2'd0;
-    t.ins.vstart = 9'd5;
-    submit(t);
+    instr = new_instr("leader_vstart", FormUnit, 1'b0, 3, 2, 20, 64'h0000_0040_0000_1fe2, 0);
+    instr.ins.emul = 2'd0;
+    instr.ins.vstart = 9'd5;
+    submit(instr);
     // NF 8 EEW 8: a whole 512-byte run crossing a page
-    t = new_instr("leader_nf8", FormUnit, 1'b0, 8, 3, 8, 64'h7fff_0000_0003_0f10, 0);
-    t.ins.emul = 2'd0;
-    submit(t);
+    instr = new_instr("leader_nf8", FormUnit, 1'b0, 8, 3, 8, 64'h7fff_0000_0003_0f10, 0);
+    instr.ins.emul = 2'd0;
+    submit(instr);
     // whole-register byte load over eight registers, misaligned by 3
-    t = new_instr("leader_whole", FormUnit, 1'b0, 1, 0, 512, 64'h0000_0000_0002_0f03, 0);
-    t.ins.fof = 1'b1;
-    submit(t);
+    instr = new_instr("leader_whole", FormUnit, 1'b0, 1, 0, 512, 64'h0000_0000_0002_0f03, 0);
+    instr.ins.fof = 1'b1;
+    submit(instr);
     // an aligned run in one page
-    t = new_instr("leader_one_page", FormUnit, 1'b1, 1, 2, 64, 64'h0000_0000_0002_0100, 0);
-    submit(t);
+    instr = new_instr("leader_one_page", FormUnit, 1'b1, 1, 2, 64, 64'h0000_0000_0002_0100, 0);
+    submit(instr);
     drain();
   endtask
 
   task automatic directed_strided();
-    instr_c t;
+    instr_c instr;
     // negative stride with vstart resume, NF 2 EEW 16
-    t = new_instr("stride_neg_vstart", FormStrided, 1'b0, 2, 1, 100, 64'h8000_0000_0000_1000,
-                  -64'sd6);
-    t.ins.emul = 2'd2;
-    t.ins.vstart = 9'd37;
-    submit(t);
+    instr = new_instr("stride_neg_vstart", FormStrided, 1'b0, 2, 1, 100, 64'h8000_0000_0000_1000,
+                      -64'sd6);
+    instr.ins.emul = 2'd2;
+    instr.ins.vstart = 9'd37;
+    submit(instr);
     // a large negative stride and a vstart with every radix-8 digit set
-    t = new_instr("stride_neg_large", FormStrided, 1'b1, 1, 0, 500, 64'h0000_1234_5678_9abc,
-                  -64'sd40_003);
-    t.ins.vstart = 9'd511 - 9'd20;
-    t.ins.evl = 10'd500;
-    t.ins.vstart = 9'd459;
-    submit(t);
+    instr = new_instr("stride_neg_large", FormStrided, 1'b1, 1, 0, 500, 64'h0000_1234_5678_9abc,
+                      -64'sd40_003);
+    instr.ins.vstart = 9'd511 - 9'd20;
+    instr.ins.evl = 10'd500;
+    instr.ins.vstart = 9'd459;
+    submit(instr);
     // zero stride, NF 4
-    t = new_instr("stride_zero_seg", FormStrided, 1'b0, 4, 1, 64, 64'h0000_0000_0000_3ff9, 0);
-    t.ins.emul = 2'd1;
-    t.ins.vstart = 9'd3;
-    submit(t);
+    instr = new_instr("stride_zero_seg", FormStrided, 1'b0, 4, 1, 64, 64'h0000_0000_0000_3ff9, 0);
+    instr.ins.emul = 2'd1;
+    instr.ins.vstart = 9'd3;
+    submit(instr);
     // NF 7 segments, masked, positive stride
-    t = new_instr("stride_nf7_masked", FormStrided, 1'b0, 7, 2, 16, 64'h0000_0000_0010_0000,
-                  64'd100);
-    t.ins.emul = 2'd0;
-    t.ins.masked = 1'b1;
-    t.mask = 512'h5a3c;
-    submit(t);
+    instr = new_instr("stride_nf7_masked", FormStrided, 1'b0, 7, 2, 16, 64'h0000_0000_0010_0000,
+                      64'd100);
+    instr.ins.emul = 2'd0;
+    instr.ins.masked = 1'b1;
+    instr.mask = 512'h5a3c;
+    submit(instr);
     drain();
   endtask
 
   task automatic directed_indexed();
-    instr_c t;
+    instr_c instr;
     longint unsigned values[$];
     // 64-bit indices, eight registers, vstart inside the second register
     values.delete();
     for (int i = 0; i < 64; i++) begin
       values.push_back(64'h10_0000 + 64'(i) * 64'h1_0008);
     end
-    t = new_instr("index_64", FormIdxOrd, 1'b0, 1, 3, 64, 64'h0000_7000_0000_0000, 0);
-    set_index(t, 3, 3, values);
-    t.ins.vstart = 9'd11;
-    submit(t);
+    instr = new_instr("index_64", FormIdxOrd, 1'b0, 1, 3, 64, 64'h0000_7000_0000_0000, 0);
+    set_index(instr, 3, 3, values);
+    instr.ins.vstart = 9'd11;
+    submit(instr);
     // byte indices, NF 3, two index registers of which only the first is used
     values.delete();
     for (int i = 0; i < 128; i++) begin
       values.push_back(64'((i * 37) % 256));
     end
-    t = new_instr("index_8_seg", FormIdxUnord, 1'b1, 3, 1, 40, 64'h0000_0000_0005_0ff0, 0);
-    t.ins.emul = 2'd0;
-    set_index(t, 0, 1, values);
-    t.commit_delay = 5;
-    submit(t);
+    instr = new_instr("index_8_seg", FormIdxUnord, 1'b1, 3, 1, 40, 64'h0000_0000_0005_0ff0, 0);
+    instr.ins.emul = 2'd0;
+    set_index(instr, 0, 1, values);
+    instr.commit_delay = 5;
+    submit(instr);
     // 16-bit indices with a mask
     values.delete();
     for (int i = 0; i < 64; i++) begin
       values.push_back(64'(16'hfff0 - 16'(i * 3)));
     end
-    t = new_instr("index_16_masked", FormIdxUnord, 1'b0, 2, 3, 64, 64'h0000_0000_0000_0000, 0);
-    t.ins.emul = 2'd2;
-    t.ins.masked = 1'b1;
-    t.mask = {8{64'hf0f0_1234_8000_0001}};
-    set_index(t, 1, 1, values);
-    submit(t);
+    instr = new_instr("index_16_masked", FormIdxUnord, 1'b0, 2, 3, 64, 64'h0000_0000_0000_0000, 0);
+    instr.ins.emul = 2'd2;
+    instr.ins.masked = 1'b1;
+    instr.mask = {8{64'hf0f0_1234_8000_0001}};
+    set_index(instr, 1, 1, values);
+    submit(instr);
     drain();
   endtask
 
   task automatic directed_wrap();
-    instr_c t;
+    instr_c instr;
     longint unsigned values[$];
     // strided EEW 64 walking into the top: field 4 wraps
-    t = new_instr("wrap_strided", FormStrided, 1'b0, 1, 3, 16, 64'hffff_ffff_ffff_ffdb, 64'd8);
-    submit(t);
+    instr = new_instr("wrap_strided", FormStrided, 1'b0, 1, 3, 16, 64'hffff_ffff_ffff_ffdb, 64'd8);
+    submit(instr);
     // the same as a store
-    t = new_instr("wrap_strided_store", FormStrided, 1'b1, 1, 3, 16, 64'hffff_ffff_ffff_ffdb,
-                  64'd8);
-    submit(t);
+    instr = new_instr("wrap_strided_store", FormStrided, 1'b1, 1, 3, 16, 64'hffff_ffff_ffff_ffdb,
+                      64'd8);
+    submit(instr);
     // unit-stride: the second leader wraps
-    t = new_instr("wrap_unit", FormUnit, 1'b0, 1, 2, 8, 64'hffff_ffff_ffff_fffa, 0);
-    t.ins.emul = 2'd0;
-    submit(t);
+    instr = new_instr("wrap_unit", FormUnit, 1'b0, 1, 2, 8, 64'hffff_ffff_ffff_fffa, 0);
+    instr.ins.emul = 2'd0;
+    submit(instr);
     // unit-stride: the first field wraps, so nothing is sent
-    t = new_instr("wrap_unit_first", FormUnit, 1'b1, 1, 2, 8, 64'hffff_ffff_ffff_fffe, 0);
-    t.ins.emul = 2'd0;
-    submit(t);
+    instr = new_instr("wrap_unit_first", FormUnit, 1'b1, 1, 2, 8, 64'hffff_ffff_ffff_fffe, 0);
+    instr.ins.emul = 2'd0;
+    submit(instr);
     // the wrapping field masked off: the run continues at address 0
-    t = new_instr("wrap_masked_off", FormUnit, 1'b0, 1, 2, 8, 64'hffff_ffff_ffff_fffa, 0);
-    t.ins.emul = 2'd0;
-    t.ins.masked = 1'b1;
-    t.mask = ~vreg_t'(2);
-    submit(t);
+    instr = new_instr("wrap_masked_off", FormUnit, 1'b0, 1, 2, 8, 64'hffff_ffff_ffff_fffa, 0);
+    instr.ins.emul = 2'd0;
+    instr.ins.masked = 1'b1;
+    instr.mask = ~vreg_t'(2);
+    submit(instr);
     // indexed: segment 5 wraps in its second field
     values.delete();
     for (int i = 0; i < 8; i++) begin
       values.push_back(i == 5 ? 64'hffff_ffff_ffff_fff4 : 64'(i) * 64'h100);
     end
-    t = new_instr("wrap_indexed", FormIdxOrd, 1'b0, 2, 3, 8, 64'd0, 0);
-    t.ins.emul = 2'd0;
-    set_index(t, 3, 0, values);
-    submit(t);
+    instr = new_instr("wrap_indexed", FormIdxOrd, 1'b0, 2, 3, 8, 64'd0, 0);
+    instr.ins.emul = 2'd0;
+    set_index(instr, 3, 0, values);
+    submit(instr);
     drain();
   endtask
 
   task automatic directed_empty();
-    instr_c t;
-    t = new_instr("empty_evl0", FormStrided, 1'b0, 1, 0, 0, 64'h1000, 64'd1);
-    submit(t);
-    t = new_instr("empty_vstart", FormUnit, 1'b1, 2, 0, 10, 64'h1000, 0);
-    t.ins.vstart = 9'd10;
-    t.commit_delay = 20;
-    submit(t);
-    t = new_instr("empty_masked", FormIdxOrd, 1'b0, 1, 0, 64, 64'h1000, 0);
-    t.ins.masked = 1'b1;
-    t.mask = '0;
-    set_index(t, 0, 1, {});
-    submit(t);
+    instr_c instr;
+    instr = new_instr("empty_evl0", FormStrided, 1'b0, 1, 0, 0, 64'h1000, 64'd1);
+    submit(instr);
+    instr = new_instr("empty_vstart", FormUnit, 1'b1, 2, 0, 10, 64'h1000, 0);
+    instr.ins.vstart = 9'd10;
+    instr.commit_delay = 20;
+    submit(instr);
+    instr = new_instr("empty_masked", FormIdxOrd, 1'b0, 1, 0, 64, 64'h1000, 0);
+    instr.ins.masked = 1'b1;
+    instr.mask = '0;
+    set_index(instr, 0, 1, {});
+    submit(instr);
     drain();
   endtask
 
@@ -917,33 +921,36 @@ module tb_lsu_agu;
 
   // full-rate runs: one beat a cycle and a short gap between instructions
   task automatic directed_rate();
-    instr_c t[$];
+    instr_c instr[$];
     longint unsigned values[$];
     ready_pct = 100;
     fetch_pct = 100;
     for (int n = 0; n < 3; n++) begin
-      t.push_back(new_instr("rate_strided", FormStrided, 1'b0, 1, 0, 64, 64'h4000 * (n + 1), 64'd64
-                  ));
-      submit(t[$]);
+      instr.push_back(new_instr(
+                      "rate_strided", FormStrided, 1'b0, 1, 0, 64, 64'h4000 * (n + 1), 64'd64));
+      submit(instr[$]);
     end
     values.delete();
     for (int i = 0; i < 64; i++) begin
       values.push_back(64'(i) * 64'd8);
     end
-    t.push_back(new_instr("rate_indexed", FormIdxUnord, 1'b0, 1, 3, 64, 64'h9000, 0));
-    set_index(t[$], 3, 3, values);
-    submit(t[$]);
+    instr.push_back(new_instr("rate_indexed", FormIdxUnord, 1'b0, 1, 3, 64, 64'h9000, 0));
+    set_index(instr[$], 3, 3, values);
+    submit(instr[$]);
     drain();
-    foreach (t[n]) begin
-      if (t[n].last_cycle - t[n].first_cycle + 1 > (n < 3 ? 8 : 11)) begin
+    foreach (instr[n]) begin
+      if (instr[n].last_cycle - instr[n].first_cycle + 1 > (n < 3 ? 8 : 11)) begin
         fail($sformatf(
-             "%s: %0d cycles for 64 fields", t[n].name, t[n].last_cycle - t[n].first_cycle + 1));
+             "%s: %0d cycles for 64 fields",
+             instr[n].name,
+             instr[n].last_cycle - instr[n].first_cycle + 1
+             ));
       end
-      if (n > 0 && n < 3 && t[n].first_cycle - t[n-1].last_cycle > 2) begin
+      if (n > 0 && n < 3 && instr[n].first_cycle - instr[n-1].last_cycle > 2) begin
         fail($sformatf(
              "%s: first beat %0d cycles after the previous last beat",
-             t[n].name,
-             t[n].first_cycle - t[n-1].last_cycle
+             instr[n].name,
+             instr[n].first_cycle - instr[n-1].last_cycle
              ));
       end
     end
@@ -965,8 +972,9 @@ module tb_lsu_agu;
       end
     end
     $display("rate: strided %0d cycles, indexed %0d cycles for 64 fields, gap %0d",
-             t[0].last_cycle - t[0].first_cycle + 1, t[3].last_cycle - t[3].first_cycle + 1,
-             t[1].first_cycle - t[0].last_cycle);
+             instr[0].last_cycle - instr[0].first_cycle + 1,
+             instr[3].last_cycle - instr[3].first_cycle + 1,
+             instr[1].first_cycle - instr[0].last_cycle);
   endtask
 
   task automatic random_run(int count);
