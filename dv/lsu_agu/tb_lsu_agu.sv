@@ -860,6 +860,7 @@ module tb_lsu_agu;
 
   task automatic directed_empty();
     instr_c instr;
+    longint unsigned no_values[$];
     instr = new_instr("empty_evl0", FormStrided, 1'b0, 1, 0, 0, 64'h1000, 64'd1);
     submit(instr);
     instr = new_instr("empty_vstart", FormUnit, 1'b1, 2, 0, 10, 64'h1000, 0);
@@ -869,7 +870,7 @@ module tb_lsu_agu;
     instr = new_instr("empty_masked", FormIdxOrd, 1'b0, 1, 0, 64, 64'h1000, 0);
     instr.ins.masked = 1'b1;
     instr.mask = '0;
-    set_index(instr, 0, 1, {});
+    set_index(instr, 0, 1, no_values);
     submit(instr);
     drain();
   endtask
