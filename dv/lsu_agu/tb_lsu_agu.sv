@@ -286,7 +286,7 @@ module tb_lsu_agu;
       cycle++;
       slot_next = slot;
 
-      // outputs are low in reset and stay sane afterwards
+      // a first-beat pulse comes with its beat
       if (beat_first && !elem_valid) begin
         fail("beat_first without a beat");
       end
@@ -764,11 +764,9 @@ module tb_lsu_agu;
     instr.ins.emul = 2'd2;
     instr.ins.vstart = 9'd37;
     submit(instr);
-    // a large negative stride and a vstart with every radix-8 digit set
+    // a large negative stride and a vstart with three non-zero radix-8 digits
     instr = new_instr("stride_neg_large", FormStrided, 1'b1, 1, 0, 500, 64'h0000_1234_5678_9abc,
                       -64'sd40_003);
-    instr.ins.vstart = 9'd511 - 9'd20;
-    instr.ins.evl = 10'd500;
     instr.ins.vstart = 9'd459;
     submit(instr);
     // zero stride, NF 4
