@@ -1019,9 +1019,13 @@ module tb_lsu_agu;
     directed_kill();
     directed_rate();
 
-    ready_pct = 60;
-    fetch_pct = 80;
-    hold_pct  = 5;
+    if (!$value$plusargs("ready=%d", ready_pct)) begin
+      ready_pct = 60;
+    end
+    if (!$value$plusargs("fetch=%d", fetch_pct)) begin
+      fetch_pct = 80;
+    end
+    hold_pct = 5;
     random_run(300);
     kill_pct = 20;
     stop_pct = 10;
