@@ -1,5 +1,6 @@
 rtl/cvt_pkg.sv
 rtl/cvt_lsu_pkg.sv
+rtl/cvt_lsu_buf_bank.sv
 rtl/cvt_lsu_databuf.sv
 rtl/cvt_lsu_queue.sv
 rtl/cvt_lsu_operand.sv
