@@ -7,5 +7,7 @@ rtl/cvt_lsu_operand.sv
 rtl/cvt_lsu_agu.sv
 rtl/cvt_lsu_issue.sv
 rtl/cvt_lsu_store.sv
+rtl/cvt_lsu_load_unpack.sv
+rtl/cvt_lsu_load_rfwr.sv
 rtl/cvt_lsu_load.sv
 rtl/cvt_lsu_top.sv

@@ -1,0 +1,265 @@
+module cvt_lsu_load_rfwr
+  import cvt_pkg::*;
+  import cvt_lsu_pkg::*;
+#(
+    parameter type instr_t = cvt_lsu_pkg::lsu_instr_t,
+    parameter type rfwr_t  = cvt_lsu_pkg::lsu_rfwr_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                     alloc_valid_i,
+    input tag_t                     alloc_slot_i,
+    input lsu_slot_t [LsuSlots-1:0] slot_i,
+    input instr_t    [LsuSlots-1:0] slot_instr_i,
+    input vreg_t     [LsuSlots-1:0] mask_i,
+    input tag_mask_t                mask_valid_i,
+    input rows_t     [LsuSlots-1:0] rows_closed_i,
+    input rows_t     [LsuSlots-1:0] rows_busy_i,
+
+    output logic     buf_rd_en_o,
+    output tag_t     buf_rd_slot_o,
+    output reg_idx_t buf_rd_row_o,
+    input  vreg_t    buf_rd_data_i,
+
+    output logic  rfwr_valid_o,
+    output rfwr_t rfwr_o,
+    input  logic  rfwr_ready_i,
+
+    output tag_mask_t rf_busy_o,
+    output tag_mask_t rows_todo_o
+);
+
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutPtrW = $clog2(OutDepth);
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned PickW = TagW + RegIdxW;
+
+  typedef struct packed {
+    tag_t     slot;
+    reg_idx_t row;
+    vreg_t    data;
+    vreg_be_t be;
+  } out_entry_t;
+
+  // rows of each slot already picked
+  rows_t [LsuSlots-1:0] written_q;
+  rows_t [LsuSlots-1:0] written_d;
+
+  // rows in the group, and rows ready to go
+  rows_t [LsuSlots-1:0] in_group;
+  rows_t [LsuSlots-1:0] ready;
+
+  always_comb begin
+    for (int s = 0; s < LsuSlots; s++) begin
+      for (int r = 0; r < GroupRegs; r++) begin
+        in_group[s][r] = (r >> slot_instr_i[s].emul) <= int'(slot_instr_i[s].nf);
+      end
+      // rows closed for the slot's last instruction are not yet cleared in its alloc cycle
+      for (int r = 0; r < GroupRegs; r++) begin
+        ready[s][r] = slot_i[s].valid && !slot_i[s].killed && !slot_instr_i[s].store &&
+            !(alloc_valid_i && alloc_slot_i == tag_t'(s)) &&
+            mask_valid_i[s] && in_group[s][r] && rows_closed_i[s][r] && !rows_busy_i[s][r] &&
+            !written_q[s][r];
+      end
+      rows_todo_o[s] = slot_i[s].valid && !slot_i[s].killed && !slot_instr_i[s].store &&
+          !(alloc_valid_i && alloc_slot_i == tag_t'(s)) &&
+          (|(in_group[s] & rows_closed_i[s] & ~written_q[s]));
+    end
+  end
+
+  // pick the lowest ready row while the output queue has room for it
+  logic                     rd_valid_q;
+  tag_t                     rd_slot_q;
+  reg_idx_t                 rd_row_q;
+  logic                     be_valid_q;
+  tag_t                     be_slot_q;
+  reg_idx_t                 be_row_q;
+  vreg_be_t                 be_q;
+  logic     [OutCountW-1:0] out_count_q;
+  logic                     pick_valid;
+  logic     [    PickW-1:0] pick;
+  logic     [OutCountW+1:0] committed;
+
+  assign committed = (OutCountW + 2)'(out_count_q) + (OutCountW + 2)'(rd_valid_q) +
+      (OutCountW + 2)'(be_valid_q);
+
+  always_comb begin
+    pick_valid = 1'b0;
+    pick = '0;
+    for (int n = LsuSlots * GroupRegs - 1; n >= 0; n--) begin
+      if (ready[n/GroupRegs][n%GroupRegs]) begin
+        pick_valid = committed < (OutCountW + 2)'(OutDepth);
+        pick = PickW'(n);
+      end
+    end
+  end
+
+  always_comb begin
+    written_d = written_q;
+    if (pick_valid) begin
+      written_d[pick[PickW-1:RegIdxW]][pick[RegIdxW-1:0]] = 1'b1;
+    end
+    if (alloc_valid_i) begin
+      written_d[alloc_slot_i] = '0;
+    end
+  end
+
+  // byte enables of the picked row: active body elements only
+  vreg_be_t row_be;
+
+  always_comb begin
+    logic [1:0] eew;
+    logic [1:0] emul;
+    logic [GroupRegs-1:0] row_in_field;
+    logic [EvlW:0] first;
+    logic [EvlW:0] vstart;
+    logic [EvlW:0] evl;
+    logic [LineBytes-1:0] mask_bits;
+    logic [LineBytes-1:0] active;
+    eew = slot_instr_i[rd_slot_q].eew;
+    emul = slot_instr_i[rd_slot_q].emul;
+    vstart = (EvlW + 1)'(slot_instr_i[rd_slot_q].vstart);
+    evl = (EvlW + 1)'(slot_instr_i[rd_slot_q].evl);
+    row_in_field = GroupRegs'(rd_row_q) & ((GroupRegs'(1) << emul) - 1'b1);
+    first = (EvlW + 1)'(row_in_field) << (3'(LineOffW) - {1'b0, eew});
+    mask_bits = LineBytes'(mask_i[rd_slot_q] >> first);
+    for (int c = 0; c < LineBytes; c++) begin
+      active[c] = c < (LineBytes >> eew) && first + (EvlW + 1)'(c) >= vstart &&
+          first + (EvlW + 1)'(c) < evl && (!slot_instr_i[rd_slot_q].masked || mask_bits[c]);
+    end
+    for (int b = 0; b < VlenBytes; b++) begin
+      row_be[b] = active[b>>eew];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_q  <= '0;
+      rd_valid_q <= 1'b0;
+      rd_slot_q  <= '0;
+      rd_row_q   <= '0;
+      be_valid_q <= 1'b0;
+      be_slot_q  <= '0;
+      be_row_q   <= '0;
+    end else begin
+      written_q  <= written_d;
+      rd_valid_q <= pick_valid;
+      if (pick_valid) begin
+        rd_slot_q <= pick[PickW-1:RegIdxW];
+        rd_row_q  <= pick[RegIdxW-1:0];
+      end
+      be_valid_q <= rd_valid_q;
+      if (rd_valid_q) begin
+        be_slot_q <= rd_slot_q;
+        be_row_q  <= rd_row_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_valid_q) begin
+      be_q <= row_be;
+    end
+  end
+
+  assign buf_rd_en_o   = rd_valid_q;
+  assign buf_rd_slot_o = rd_slot_q;
+  assign buf_rd_row_o  = rd_row_q;
+
+  // output queue; a row with no active byte is dropped here
+  out_entry_t [OutDepth-1:0] out_q;
+  logic       [ OutPtrW-1:0] out_head_q;
+  logic       [ OutPtrW-1:0] out_tail_q;
+  logic                      offered_q;
+  logic                      out_push;
+  logic                      out_pop;
+  logic                      head_killed;
+
+  assign out_push = be_valid_q && (|be_q);
+  assign head_killed = slot_i[out_q[out_head_q].slot].killed;
+
+  // a killed head that was not offered in the last cycle is dropped unseen
+  assign rfwr_valid_o = out_count_q != '0 && (offered_q || !head_killed);
+  assign out_pop = out_count_q != '0 && (rfwr_ready_i || (!offered_q && head_killed));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_head_q  <= '0;
+      out_tail_q  <= '0;
+      out_count_q <= '0;
+      offered_q   <= 1'b0;
+    end else begin
+      if (out_push) begin
+        out_tail_q <= out_tail_q + 1'b1;
+      end
+      if (out_pop) begin
+        out_head_q <= out_head_q + 1'b1;
+      end
+      out_count_q <= out_count_q + OutCountW'(out_push) - OutCountW'(out_pop);
+      offered_q   <= rfwr_valid_o && !rfwr_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_push) begin
+      out_q[out_tail_q] <= '{slot: be_slot_q, row: be_row_q, data: buf_rd_data_i, be: be_q};
+    end
+  end
+
+  always_comb begin
+    rfwr_o      = '0;
+    rfwr_o.tag  = out_q[out_head_q].slot;
+    rfwr_o.vreg = out_q[out_head_q].row;
+    rfwr_o.data = out_q[out_head_q].data;
+    rfwr_o.be   = out_q[out_head_q].be;
+  end
+
+  // slots with a row anywhere between the pick and the port
+  always_comb begin
+    rf_busy_o = '0;
+    if (rd_valid_q) begin
+      rf_busy_o[rd_slot_q] = 1'b1;
+    end
+    if (be_valid_q) begin
+      rf_busy_o[be_slot_q] = 1'b1;
+    end
+    for (int n = 0; n < OutDepth; n++) begin
+      if (OutCountW'(OutPtrW'(n - int'(out_head_q))) < out_count_q) begin
+        rf_busy_o[out_q[n].slot] = 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // verilator lint_off SYNCASYNCNET
+
+  // held offer
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rfwr_valid_o && !rfwr_ready_i |=> rfwr_valid_o && $stable(
+      rfwr_o
+  ))
+  else $error("cvt_lsu_load_rfwr: register write withdrawn or changed while held");
+
+  // nothing new of a killed slot
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rfwr_valid_o && !offered_q |-> !slot_i[rfwr_o.tag].killed)
+  else $error("cvt_lsu_load_rfwr: register write of killed slot %0d offered", rfwr_o.tag);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rfwr_valid_o |-> slot_i[rfwr_o.tag].valid && rfwr_o.be != '0);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      32'(committed) <= OutDepth && 32'(out_count_q) <= OutDepth);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_push |-> 32'(out_count_q) < OutDepth || out_pop);
+
+  // a slot starts with no row picked
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_i |-> !rf_busy_o[alloc_slot_i]);
+
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
