@@ -330,19 +330,19 @@ module cvt_lsu_load
 
   // eight fields further on
   always_comb begin
-    logic [4:0] fields;
+    logic [6:0] fields;
     logic [3:0] count;
     logic [2:0] wraps;
     after_off = step_off + (seg_off_t'(8) << seg_eew);
     count = {1'b0, seg_nf} + 4'd1;
-    fields = 5'(step_field) + 5'd8;
+    fields = 7'(step_field) + 7'd8;
     wraps = '0;
     for (int q = 1; q <= 7; q++) begin
-      if (fields >= 5'(q) * 5'(count)) begin
+      if (fields >= 7'(q) * 7'(count)) begin
         wraps = 3'(q);
       end
     end
-    after_field = 3'(fields - 5'(wraps) * 5'(count));
+    after_field = 3'(fields - 7'(wraps) * 7'(count));
     after_seg   = step_seg + elem_idx_t'(wraps);
     if (seg_nf == '0) begin
       after_field = '0;
