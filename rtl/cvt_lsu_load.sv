@@ -449,39 +449,32 @@ module cvt_lsu_load
     step_emul = slot_instr_i[step_slot].emul;
   end
 
-  logic  dec_valid;
-  tag_t  dec_slot;
-  rows_t dec_rows;
 
   cvt_lsu_load_unpack u_unpack (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .step_valid_i   (step_valid),
-      .step_kind_i    (step_kind),
-      .step_slot_i    (step_slot),
-      .step_nf_i      (step_nf),
-      .step_eew_i     (step_eew),
-      .step_emul_i    (step_emul),
-      .step_win_i     (step_win),
-      .step_win_be_i  (step_win_be),
-      .step_off_i     (step_win_off),
-      .step_grp_off_i (step_grp_off),
-      .step_seg_i     (step_seg),
-      .step_field_i   (step_field),
-      .step_part_i    (step_part),
-      .step_dec_i     (step_dec),
-      .step_dec_rows_i(step_rows),
-      .buf_wr_en_o    (buf_wr_en_o),
-      .buf_wr_slot_o  (buf_wr_slot_o),
-      .buf_wr_data_o  (buf_wr_data_o),
-      .buf_wr_be_o    (buf_wr_be_o),
-      .dec_valid_o    (dec_valid),
-      .dec_slot_o     (dec_slot),
-      .dec_rows_o     (dec_rows)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .step_valid_i  (step_valid),
+      .step_kind_i   (step_kind),
+      .step_slot_i   (step_slot),
+      .step_nf_i     (step_nf),
+      .step_eew_i    (step_eew),
+      .step_emul_i   (step_emul),
+      .step_win_i    (step_win),
+      .step_win_be_i (step_win_be),
+      .step_off_i    (step_win_off),
+      .step_grp_off_i(step_grp_off),
+      .step_seg_i    (step_seg),
+      .step_field_i  (step_field),
+      .step_part_i   (step_part),
+      .buf_wr_en_o   (buf_wr_en_o),
+      .buf_wr_slot_o (buf_wr_slot_o),
+      .buf_wr_data_o (buf_wr_data_o),
+      .buf_wr_be_o   (buf_wr_be_o)
   );
 
   // outstanding requests per slot and per row, from the identifier write until the
-  // request's bytes are in the buffer or it is dropped
+  // request's step is taken or it is dropped. A step writes the buffer at the end of the
+  // next cycle, and a register write reads it no earlier than the cycle after that.
   localparam int unsigned DecSources = 4;
 
   logic  [DecSources-1:0] dec_valid_src;
@@ -493,9 +486,9 @@ module cvt_lsu_load
   assign head_drop = rsp_pop && !head_seg && !direct_grant;
   assign lid_drop_now = lid_drop_valid_i && drop_entry.kind != ReqSeg;
 
-  assign dec_valid_src = {lid_drop_now, seg_skip, head_drop, dec_valid};
-  assign dec_slot_src = {drop_entry.slot, line_ctl.slot, head_entry.slot, dec_slot};
-  assign dec_rows_src = {drop_entry.rows, line_ctl.rows, head_entry.rows, dec_rows};
+  assign dec_valid_src = {lid_drop_now, seg_skip, head_drop, step_valid && step_dec};
+  assign dec_slot_src = {drop_entry.slot, line_ctl.slot, head_entry.slot, step_slot};
+  assign dec_rows_src = {drop_entry.rows, line_ctl.rows, head_entry.rows, step_rows};
 
   count_t [LsuSlots-1:0]                req_count_q;
   count_t [LsuSlots-1:0][GroupRegs-1:0] row_count_q;
@@ -634,6 +627,13 @@ module cvt_lsu_load
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET
+
+  // held response
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_rsp_valid_i && !mem_rsp_ready_o |=> mem_rsp_valid_i && $stable(
+      mem_rsp_i
+  ))
+  else $error("cvt_lsu_load: response withdrawn or changed while not taken");
 
   // responses and drops name identifiers in use, and an identifier in use is not reused
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -167,21 +167,38 @@ module cvt_lsu_load_rfwr
   assign buf_rd_slot_o = rd_slot_q;
   assign buf_rd_row_o  = rd_row_q;
 
-  // output queue; a row with no active byte is dropped here
+  // output queue; a row with no active byte is dropped here. While the queue is empty,
+  // a row read from the buffer is offered in the cycle it arrives, straight from the
+  // buffer's read register, and is queued only if it is not taken.
   out_entry_t [OutDepth-1:0] out_q;
   logic       [ OutPtrW-1:0] out_head_q;
   logic       [ OutPtrW-1:0] out_tail_q;
   logic                      offered_q;
+  logic                      arrive;
+  logic                      from_queue;
+  out_entry_t                offer;
+  logic                      offer_valid;
+  logic                      offer_killed;
+  logic                      offer_done;
   logic                      out_push;
   logic                      out_pop;
-  logic                      head_killed;
 
-  assign out_push = be_valid_q && (|be_q);
-  assign head_killed = slot_i[out_q[out_head_q].slot].killed;
+  assign arrive = be_valid_q && (|be_q);
+  assign from_queue = out_count_q != '0;
+  assign offer = from_queue ? out_q[out_head_q] : '{
+          slot: be_slot_q,
+          row: be_row_q,
+          data: buf_rd_data_i,
+          be: be_q
+      };
+  assign offer_valid = from_queue || arrive;
+  assign offer_killed = slot_i[offer.slot].killed;
 
-  // a killed head that was not offered in the last cycle is dropped unseen
-  assign rfwr_valid_o = out_count_q != '0 && (offered_q || !head_killed);
-  assign out_pop = out_count_q != '0 && (rfwr_ready_i || (!offered_q && head_killed));
+  // a killed row that was not offered in the last cycle is dropped unseen
+  assign rfwr_valid_o = offer_valid && (offered_q || !offer_killed);
+  assign offer_done = offer_valid && (rfwr_ready_i || (!offered_q && offer_killed));
+  assign out_pop = from_queue && offer_done;
+  assign out_push = arrive && (from_queue || !offer_done);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -209,10 +226,10 @@ module cvt_lsu_load_rfwr
 
   always_comb begin
     rfwr_o      = '0;
-    rfwr_o.tag  = out_q[out_head_q].slot;
-    rfwr_o.vreg = out_q[out_head_q].row;
-    rfwr_o.data = out_q[out_head_q].data;
-    rfwr_o.be   = out_q[out_head_q].be;
+    rfwr_o.tag  = offer.slot;
+    rfwr_o.vreg = offer.row;
+    rfwr_o.data = offer.data;
+    rfwr_o.be   = offer.be;
   end
 
   // slots with a row anywhere between the pick and the port

@@ -21,17 +21,11 @@ module cvt_lsu_load_unpack
     input elem_idx_t                    step_seg_i,
     input logic          [         2:0] step_field_i,
     input lsu_part_t     [MaxParts-1:0] step_part_i,
-    input logic                         step_dec_i,
-    input rows_t                        step_dec_rows_i,
 
     output logic     [NumBanks-1:0] buf_wr_en_o,
     output tag_t     [NumBanks-1:0] buf_wr_slot_o,
     output vreg_t    [NumBanks-1:0] buf_wr_data_o,
-    output vreg_be_t [NumBanks-1:0] buf_wr_be_o,
-
-    output logic  dec_valid_o,
-    output tag_t  dec_slot_o,
-    output rows_t dec_rows_o
+    output vreg_be_t [NumBanks-1:0] buf_wr_be_o
 );
 
   localparam int unsigned PartW = $clog2(MaxParts);
@@ -168,8 +162,6 @@ module cvt_lsu_load_unpack
   logic          [ MaxParts-1:0] x_part_valid_q;
   reg_idx_t      [ MaxParts-1:0] x_part_row_q;
   chunk_t        [ MaxParts-1:0] x_part_chunk_q;
-  logic                          x_dec_q;
-  rows_t                         x_dec_rows_q;
 
   logic          [ ElemIdxW+3:0] step_seg_byte;
 
@@ -178,10 +170,8 @@ module cvt_lsu_load_unpack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       x_valid_q <= 1'b0;
-      x_dec_q   <= 1'b0;
     end else begin
       x_valid_q <= step_valid_i;
-      x_dec_q   <= step_valid_i && step_dec_i;
     end
   end
 
@@ -207,7 +197,6 @@ module cvt_lsu_load_unpack
       x_part_valid_q <= part_row_valid;
       x_part_row_q <= part_row;
       x_part_chunk_q <= part_chunk;
-      x_dec_rows_q <= step_dec_rows_i;
     end
   end
 
@@ -288,36 +277,15 @@ module cvt_lsu_load_unpack
     end
   end
 
-  // write registers
-  logic [NumBanks-1:0] wr_en_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_en_q <= '0;
-    end else begin
-      for (int r = 0; r < NumBanks; r++) begin
-        wr_en_q[r] <= x_valid_q && (|wr_be[r]);
-      end
+  // the buffer banks register the write, so the write stage drives them directly
+  always_comb begin
+    for (int r = 0; r < NumBanks; r++) begin
+      buf_wr_en_o[r]   = x_valid_q && (|wr_be[r]);
+      buf_wr_slot_o[r] = x_slot_q;
+      buf_wr_data_o[r] = wr_data[r];
+      buf_wr_be_o[r]   = wr_be[r];
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    if (x_valid_q) begin
-      for (int r = 0; r < NumBanks; r++) begin
-        buf_wr_slot_o[r] <= x_slot_q;
-        buf_wr_data_o[r] <= wr_data[r];
-        buf_wr_be_o[r]   <= wr_be[r];
-      end
-    end
-  end
-
-  assign buf_wr_en_o = wr_en_q;
-
-  // the rows are released as the write registers are loaded, one cycle before the
-  // buffer is written, because a register write reads the buffer two cycles after that
-  assign dec_valid_o = x_dec_q;
-  assign dec_slot_o  = x_slot_q;
-  assign dec_rows_o  = x_dec_rows_q;
 
 `ifndef SYNTHESIS
   // verilator lint_off SYNCASYNCNET

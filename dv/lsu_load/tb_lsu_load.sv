@@ -710,6 +710,35 @@ module tb_lsu_load;
     finish_all();
   endtask
 
+  // cycles from the response handshake to the register write offer, unit idle
+  localparam int LoadLatency = 4;
+
+  task automatic test_latency();
+    tb_instr_t t;
+    int s;
+    int taken;
+    int offered;
+    t = new_instr(FormUnit, 1, 0, 0, 64, 64'h7800);
+    start_instr(t, s);
+    taken   = -1;
+    offered = -1;
+    while (offered < 0) begin
+      @(posedge clk);
+      if (mem_rsp_valid && mem_rsp_ready) begin
+        taken = cycle;
+      end
+      if (rfwr_valid && taken >= 0) begin
+        offered = cycle;
+      end
+    end
+    $display("load latency: register write offered %0d cycles after the response", offered - taken);
+    if (offered - taken > LoadLatency) begin
+      $error("load latency %0d above %0d", offered - taken, LoadLatency);
+      errors++;
+    end
+    finish_all();
+  endtask
+
   // random instruction of any form, several at once
   function automatic tb_instr_t random_instr();
     tb_instr_t t;
@@ -886,6 +915,8 @@ module tb_lsu_load;
     offsets = '{61, 2, 33, 33, 63, 7, 126, 64};
     test_gather(1, 64'h60c0, offsets, 0);
     $display("gather tests done, %0d register writes, %0d errors", rf_writes, errors);
+
+    test_latency();
 
     // line rotate with a misaligned base
     test_line(64'h7003, 0, 0, 64, 0);
