@@ -118,7 +118,7 @@ module cvt_lsu_load
     lid_new.ring = '0;
   end
 
-  // response queue; ready is registered, so it only needs room for one more
+  // response queue with a registered ready
   rsp_entry_t [1:0] rsp_q;
   logic       [1:0] rsp_valid_q;
   logic             rsp_ready_q;
@@ -271,7 +271,7 @@ module cvt_lsu_load
     end
   end
 
-  // segment unpack cursor: the next field to place, as a byte offset into the head line
+  // segment unpack cursor, as a byte offset into the head line
   logic            cur_valid_q;
   seg_off_t        cur_off_q;
   elem_idx_t       cur_seg_q;
@@ -661,7 +661,7 @@ module cvt_lsu_load
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_q[1] |-> rsp_valid_q[0]);
 
-  // credits: issue takes one per segment line, so the ring never overflows
+  // issue takes a credit for every segment line, so the ring never overflows
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ring_alloc |-> !ring_alloc_q[ring_tail_q] || (ring_pop && ring_tail_q == ring_head_q))
   else $error("cvt_lsu_load: segment line beyond the response buffer credits");

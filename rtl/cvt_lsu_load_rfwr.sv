@@ -105,7 +105,7 @@ module cvt_lsu_load_rfwr
     end
   end
 
-  // byte enables of the picked row: active body elements only
+  // byte enables of active body elements
   vreg_be_t row_be;
 
   always_comb begin
@@ -167,9 +167,11 @@ module cvt_lsu_load_rfwr
   assign buf_rd_slot_o = rd_slot_q;
   assign buf_rd_row_o  = rd_row_q;
 
-  // output queue; a row with no active byte is dropped here. While the queue is empty,
-  // a row read from the buffer is offered in the cycle it arrives, straight from the
-  // buffer's read register, and is queued only if it is not taken.
+  // output queue
+  //
+  // A row is offered in the cycle it arrives from the buffer's read register while the
+  // queue is empty, and is queued only if it is not taken. This saves a cycle of load
+  // latency. A row with no active byte is dropped here.
   out_entry_t [OutDepth-1:0] out_q;
   logic       [ OutPtrW-1:0] out_head_q;
   logic       [ OutPtrW-1:0] out_tail_q;

@@ -33,6 +33,10 @@ module cvt_lsu_load_unpack
   localparam int unsigned SlotNumW = 12;
 
   typedef logic [7:0] byte_t;
+
+  // a byte with its enable on top
+  localparam int unsigned TaggedW = 9;
+  typedef logic [TaggedW-1:0] tagged_byte_t;
   typedef logic [LineOffW-1:0] chunk_t;
 
   // rotate stage
@@ -44,10 +48,10 @@ module cvt_lsu_load_unpack
   line_be_t                 pack_be;
 
   // byte rotates, larger shifts first so that unused outputs drop out early
-  function automatic logic [WinBytes*9-1:0] rotate_window(logic [WinBytes*9-1:0] value,
-                                                          logic [WinOffW-1:0] amount);
-    logic [WinBytes-1:0][8:0] stage;
-    logic [WinBytes-1:0][8:0] shifted;
+  function automatic logic [WinBytes*TaggedW-1:0] rotate_window(logic [WinBytes*TaggedW-1:0] value,
+                                                                logic [WinOffW-1:0] amount);
+    tagged_byte_t [WinBytes-1:0] stage;
+    tagged_byte_t [WinBytes-1:0] shifted;
     stage = value;
     for (int level = WinOffW - 1; level >= 0; level--) begin
       for (int x = 0; x < WinBytes; x++) begin
@@ -60,10 +64,10 @@ module cvt_lsu_load_unpack
     return stage;
   endfunction
 
-  function automatic logic [LineBytes*9-1:0] rotate_line(logic [LineBytes*9-1:0] value,
-                                                         logic [LineOffW-1:0] amount);
-    logic [LineBytes-1:0][8:0] stage;
-    logic [LineBytes-1:0][8:0] shifted;
+  function automatic logic [LineBytes*TaggedW-1:0] rotate_line(logic [LineBytes*TaggedW-1:0] value,
+                                                               logic [LineOffW-1:0] amount);
+    tagged_byte_t [LineBytes-1:0] stage;
+    tagged_byte_t [LineBytes-1:0] shifted;
     stage = value;
     for (int level = LineOffW - 1; level >= 0; level--) begin
       for (int x = 0; x < LineBytes; x++) begin
@@ -76,9 +80,9 @@ module cvt_lsu_load_unpack
     return stage;
   endfunction
 
-  // window rotate: slot byte x takes window byte off + x, with its enable
-  logic [WinBytes-1:0][8:0] win_in;
-  logic [WinBytes-1:0][8:0] win_rot;
+  // window rotate with enables
+  tagged_byte_t [WinBytes-1:0] win_in;
+  tagged_byte_t [WinBytes-1:0] win_rot;
 
   always_comb begin
     win_bytes = step_win_i;
@@ -88,17 +92,17 @@ module cvt_lsu_load_unpack
     win_rot = rotate_window(win_in, step_off_i[WinOffW-1:0]);
     for (int x = 0; x < LineBytes; x++) begin
       rot_bytes[x] = win_rot[x][7:0];
-      rot_be[x] = win_rot[x][8] && (int'(step_off_i) + x >= 0);
+      rot_be[x] = win_rot[x][TaggedW-1] && (int'(step_off_i) + x >= 0);
     end
   end
 
   // element parts, each field brought to its own eight bytes
-  byte_t    [ MaxParts-1:0][FieldBytesMax-1:0] part_bytes;
-  logic     [ MaxParts-1:0][FieldBytesMax-1:0] part_be;
-  logic     [ MaxParts-1:0]                    part_row_valid;
-  reg_idx_t [ MaxParts-1:0]                    part_row;
-  chunk_t   [ MaxParts-1:0]                    part_chunk;
-  logic     [LineBytes-1:0][              8:0] line_in;
+  byte_t        [ MaxParts-1:0][FieldBytesMax-1:0] part_bytes;
+  logic         [ MaxParts-1:0][FieldBytesMax-1:0] part_be;
+  logic         [ MaxParts-1:0]                    part_row_valid;
+  reg_idx_t     [ MaxParts-1:0]                    part_row;
+  chunk_t       [ MaxParts-1:0]                    part_chunk;
+  tagged_byte_t [LineBytes-1:0]                    line_in;
 
   always_comb begin
     for (int x = 0; x < LineBytes; x++) begin
@@ -107,10 +111,10 @@ module cvt_lsu_load_unpack
   end
 
   for (genvar n = 0; n < MaxParts; n++) begin : gen_part
-    logic signed [ LineOffW+1:0]      start;
-    logic        [LineBytes-1:0][8:0] part_rot;
-    logic        [ ElemIdxW+3:0]      seg_byte;
-    logic        [   LineOffW:0]      row;
+    logic signed  [ LineOffW+1:0] start;
+    tagged_byte_t [LineBytes-1:0] part_rot;
+    logic         [ ElemIdxW+3:0] seg_byte;
+    logic         [   LineOffW:0] row;
 
     assign start = $signed({2'b00, step_part_i[n].off}) - $signed({5'b00000, step_part_i[n].skip});
     assign part_rot = rotate_line(line_in, start[LineOffW-1:0]);
@@ -118,7 +122,7 @@ module cvt_lsu_load_unpack
     always_comb begin
       for (int e = 0; e < FieldBytesMax; e++) begin
         part_bytes[n][e] = part_rot[e][7:0];
-        part_be[n][e] = part_rot[e][8] && step_part_i[n].valid &&
+        part_be[n][e] = part_rot[e][TaggedW-1] && step_part_i[n].valid &&
             e >= int'(step_part_i[n].skip) && e < (1 << step_eew_i) &&
             int'(start) + e < LineBytes;
       end
@@ -133,7 +137,7 @@ module cvt_lsu_load_unpack
     assign part_chunk[n] = chunk_t'(seg_byte[LineOffW-1:0] >> step_eew_i);
   end
 
-  // parts packed like window fields: part n byte e at n x EEW + e
+  // parts packed like window fields
   always_comb begin
     for (int x = 0; x < LineBytes; x++) begin
       logic [PartW-1:0] n;
@@ -202,7 +206,7 @@ module cvt_lsu_load_unpack
 
   // write stage
 
-  // slot n, byte class b: the byte of field n that lands on a row byte congruent to b mod 8
+  // field bytes by row byte class
   byte_t [MaxParts-1:0][FieldBytesMax-1:0] slot_bytes;
   logic  [MaxParts-1:0][FieldBytesMax-1:0] slot_be;
 
