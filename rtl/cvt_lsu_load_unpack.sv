@@ -223,6 +223,32 @@ module cvt_lsu_load_unpack
 
   vreg_t    [NumBanks-1:0] wr_data;
   vreg_be_t [NumBanks-1:0] wr_be;
+  logic     [NumBanks-1:0] wr_bank;
+
+  // banks the step can touch, from its controls alone
+  always_comb begin
+    for (int r = 0; r < NumBanks; r++) begin
+      logic [LineOffW:0] bank_field;
+      logic [LineOffW:0] bank_row;
+      bank_field = (LineOffW + 1)'(r) >> x_emul_q;
+      bank_row   = (LineOffW + 1)'(r) & (((LineOffW + 1)'(1) << x_emul_q) - 1'b1);
+      case (x_kind_q)
+        ReqLine: begin
+          wr_bank[r] = x_row_lo_q == (RegIdxW + 2)'(r) || x_row_lo_q + 1'b1 == (RegIdxW + 2)'(r);
+        end
+        ReqSeg: begin
+          wr_bank[r] = bank_field <= (LineOffW + 1)'(x_nf_q) &&
+              (x_row0_q == bank_row || x_row0_q + 1'b1 == bank_row);
+        end
+        default: begin
+          wr_bank[r] = 1'b0;
+          for (int n = 0; n < MaxParts; n++) begin
+            wr_bank[r] |= x_part_valid_q[n] && x_part_row_q[n] == reg_idx_t'(r);
+          end
+        end
+      endcase
+    end
+  end
 
   always_comb begin
     for (int r = 0; r < NumBanks; r++) begin
@@ -284,7 +310,7 @@ module cvt_lsu_load_unpack
   // the buffer banks register the write, so the write stage drives them directly
   always_comb begin
     for (int r = 0; r < NumBanks; r++) begin
-      buf_wr_en_o[r]   = x_valid_q && (|wr_be[r]);
+      buf_wr_en_o[r]   = x_valid_q && wr_bank[r];
       buf_wr_slot_o[r] = x_slot_q;
       buf_wr_data_o[r] = wr_data[r];
       buf_wr_be_o[r]   = wr_be[r];
@@ -303,6 +329,11 @@ module cvt_lsu_load_unpack
 
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       step_valid_i |-> step_kind_i != ReqSeg || step_off_i > -8);
+
+  for (genvar r = 0; r < NumBanks; r++) begin : gen_bank_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        x_valid_q && !wr_bank[r] |-> wr_be[r] == '0);
+  end
 
   // the parts of a gather are distinct fields, so no two share a row chunk
   for (genvar n = 0; n < MaxParts; n++) begin : gen_part_assert
