@@ -471,6 +471,14 @@ module tb_lsu_load;
     end
   end
 
+  function automatic void show_instr(int s);
+    lsu_instr_t ins;
+    ins = cur[s].instr;
+    $display("  form %0d nf %0d eew %0d emul %0d evl %0d vstart %0d masked %0d base %h stride %0d",
+             ins.form, nf_of(ins), ins.eew, ins.emul, ins.evl, ins.vstart, ins.masked, ins.base,
+             $signed(ins.stride));
+  endfunction
+
   // register writes checked against the reference as they are taken
   always @(posedge clk) begin
     if (rst_n) begin
@@ -502,6 +510,7 @@ module tb_lsu_load;
           end
           if (exp_be[s][r][b] && !dont_care[s][r][b] &&
               rfwr.data[b*8+:8] !== exp_data[s][r][b]) begin
+            show_instr(s);
             $error("slot %0d row %0d byte %0d data %02h, expected %02h", s, r, b,
                    rfwr.data[b*8+:8], exp_data[s][r][b]);
             errors++;
@@ -739,6 +748,13 @@ module tb_lsu_load;
     finish_all();
   endtask
 
+  // a random value below a bound, widened through a variable of its own
+  function automatic logic [63:0] random_below(int unsigned bound);
+    int unsigned value;
+    value = $urandom % bound;
+    return 64'(value);
+  endfunction
+
   // random instruction of any form, several at once
   function automatic tb_instr_t random_instr();
     tb_instr_t t;
@@ -763,15 +779,15 @@ module tb_lsu_load;
       evl_max = 512 / nf;
     end
     t = new_instr(form, nf, eew, emul, 1 + ($urandom % evl_max),
-                  64'h8000_0000 + 64'($urandom % 4096));
-    t.instr.stride = 64'(int'($urandom % 512) - 256);
+                  64'h8000_0000 + random_below(4096));
+    t.instr.stride = random_below(512) - 64'd256;
     t.instr.masked = $urandom % 2;
     t.instr.vstart = elem_idx_t'(($urandom % 4 == 0) ? $urandom % int'(t.instr.evl) : 0);
     for (int i = 0; i < 512; i++) begin
       t.mask[i]  = 1'($urandom % 4 != 0);
-      t.index[i] = 64'($urandom % 2048);
+      t.index[i] = random_below(2048);
       if ($urandom % 2) begin
-        t.index[i] = (i > 0 ? t.index[i-1] : 0) + 64'($urandom % 24);
+        t.index[i] = (i > 0 ? t.index[i-1] : 0) + random_below(24);
       end
     end
     return t;
