@@ -149,13 +149,13 @@ module cvt_lsu_load
   always_ff @(posedge clk_i) begin
     rsp_entry_t incoming;
     incoming = '{lid: mem_rsp_i.lid, data: mem_rsp_i.data, err: mem_rsp_i.err};
-    if (rsp_pop) begin
-      rsp_q[0] <= rsp_valid_q[1] ? rsp_q[1] : incoming;
-      rsp_q[1] <= incoming;
-    end else if (rsp_valid_q[0]) begin
-      rsp_q[1] <= incoming;
-    end else begin
+    if (rsp_pop && rsp_valid_q[1]) begin
+      rsp_q[0] <= rsp_q[1];
+    end else if (rsp_accept && (rsp_pop || !rsp_valid_q[0])) begin
       rsp_q[0] <= incoming;
+    end
+    if (rsp_accept && rsp_valid_q[0] && !rsp_pop) begin
+      rsp_q[1] <= incoming;
     end
   end
 
@@ -660,6 +660,8 @@ module cvt_lsu_load
   end
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_q[1] |-> rsp_valid_q[0]);
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_accept |-> !rsp_valid_q[1]);
 
   // issue takes a credit for every segment line, so the ring never overflows
   assert property (@(posedge clk_i) disable iff (!rst_ni)

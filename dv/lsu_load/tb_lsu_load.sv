@@ -547,6 +547,7 @@ module tb_lsu_load;
   int cov_err;
   int cov_held;
   int cov_turns;
+  int cov_stall;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -555,6 +556,7 @@ module tb_lsu_load;
       cov_drop += int'(lid_drop_valid);
       cov_err += int'(ld_fault_valid);
       cov_held += int'(rfwr_valid && !rfwr_ready);
+      cov_stall += int'(mem_rsp_valid && !mem_rsp_ready);
       if (lid_wr_valid && lid_wr.kind == ReqElem) begin
         cov_coalesced += int'(lid_wr.part[1].valid && lid_wr.part[1].seg != lid_wr.part[0].seg);
         cov_split += int'(lid_wr.first_part2);
@@ -876,6 +878,7 @@ module tb_lsu_load;
     cov_err = 0;
     cov_held = 0;
     cov_turns = 0;
+    cov_stall = 0;
     cycle = 0;
     credits = RspLines;
     next_slot = '0;
@@ -953,8 +956,9 @@ module tb_lsu_load;
              cov_spill, cov_coalesced, cov_split);
     $display("  %0d kills, %0d drops, %0d response errors, %0d held writes, %0d contended steps",
              cov_kill, cov_drop, cov_err, cov_held, cov_turns);
+    $display("  %0d cycles of response backpressure", cov_stall);
     if (cov_spill == 0 || cov_coalesced == 0 || cov_split == 0 || cov_kill == 0 ||
-        cov_drop == 0 || cov_err == 0 || cov_held == 0 || cov_turns == 0) begin
+        cov_drop == 0 || cov_err == 0 || cov_held == 0 || cov_turns == 0 || cov_stall == 0) begin
       $error("a case was not reached");
       errors++;
     end
