@@ -181,7 +181,7 @@ module tb_lsu_load;
     end
   endfunction
 
-  // issue model: the requests of an instruction, built from the contract
+  // issue model: the requests of an instruction
 
   tb_req_t issue_q[$];
 
