@@ -1,10 +1,13 @@
 rtl/cvt_pkg.sv
 rtl/cvt_lsu_pkg.sv
+rtl/cvt_lsu_buf_bank.sv
 rtl/cvt_lsu_databuf.sv
 rtl/cvt_lsu_queue.sv
 rtl/cvt_lsu_operand.sv
 rtl/cvt_lsu_agu.sv
 rtl/cvt_lsu_issue.sv
 rtl/cvt_lsu_store.sv
+rtl/cvt_lsu_load_unpack.sv
+rtl/cvt_lsu_load_rfwr.sv
 rtl/cvt_lsu_load.sv
 rtl/cvt_lsu_top.sv
