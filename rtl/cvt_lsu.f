@@ -1,6 +1,7 @@
 rtl/cvt_pkg.sv
 rtl/cvt_lsu_pkg.sv
 rtl/cvt_lsu_databuf.sv
+rtl/cvt_lsu_queue_tval.sv
 rtl/cvt_lsu_queue.sv
 rtl/cvt_lsu_operand.sv
 rtl/cvt_lsu_agu.sv
