@@ -517,12 +517,12 @@ module tb_lsu_queue;
     step();
     check(slot[tags[2]].fault_k == 9'd3, "merge: record below an own fault");
 
-    // equal fields: the first part wins over the second
+    // the same field and part from two sources: the address generator wins
     agu_fault_valid = 1'b1;
     agu_fault =
         own_fault(tags[3], 63, LsuCauseStoreMisaligned, 1'b0, 1'b1, 64'hffff_ffff_ffff_ffff);
     iss_fault_valid = 1'b1;
-    iss_fault = own_fault(tags[3], 63, LsuCauseStoreAccess, 1'b1, 1'b0, '0);
+    iss_fault = own_fault(tags[3], 63, LsuCauseStoreAccess, 1'b0, 1'b0, '0);
     step();
 
     // translation records and the retirement of every slot
@@ -818,6 +818,375 @@ module tb_lsu_queue;
     check(free_log.size() == 6 && cpl_log.size() == 0, "kill wrap: frees and records");
   endtask
 
+  // random traffic against a reference of each slot
+
+  localparam int SourceAgu = 0;
+  localparam int SourceIss = 1;
+  localparam int SourceLd = 2;
+
+  bit          random_on;
+  int unsigned random_kills;
+  int unsigned random_faults;
+  int unsigned random_outcomes[4];
+
+  typedef struct {
+    bit          live;
+    bit          killed;
+    bit          committed;
+    bit          retired;
+    bit          beat;
+    bit          agu_done;
+    bit          rec_sent;
+    bit          cpl_allowed;
+    bit          cpl_seen;
+    bit          flush;
+    bit          has_fault;
+    int unsigned fault_key;
+    lsu_cause_e  cause;
+    va_t         tval;
+    int unsigned order;
+    int unsigned agu_until;
+    int unsigned ld_until;
+    int unsigned st_until;
+    int unsigned op_until;
+    lsu_instr_t  instr;
+  } ref_slot_t;
+
+  ref_slot_t ref_slots[LsuSlots];
+
+  function automatic lsu_instr_t random_instr();
+    lsu_instr_t value;
+    int nf;
+    int limit;
+    value = '0;
+    value.form = lsu_form_e'($urandom_range(3));
+    value.store = $urandom_range(1);
+    value.emul = 2'($urandom_range(3));
+    nf = $urandom_range((8 >> value.emul) - 1);
+    value.nf = 3'(nf);
+    value.eew = 2'($urandom_range(3));
+    value.idx_eew = 2'($urandom_range(3));
+    value.idx_emul = 2'($urandom_range(3));
+    value.fof = value.form == FormUnit && !value.store && $urandom_range(1);
+    limit = (64 << value.emul) >> value.eew;
+    if (limit > 512 / (nf + 1)) limit = 512 / (nf + 1);
+    if (value.form inside {FormIdxUnord, FormIdxOrd} &&
+        limit > ((64 << value.idx_emul) >> value.idx_eew)) begin
+      limit = (64 << value.idx_emul) >> value.idx_eew;
+    end
+    value.evl = evl_t'($urandom_range(limit));
+    value.base = {$urandom(), $urandom()};
+    value.stride = {$urandom(), $urandom()};
+    return value;
+  endfunction
+
+  function automatic bit older_than(input tag_t a, input tag_t b);
+    return ref_slots[a].order < ref_slots[b].order;
+  endfunction
+
+  // fault of an own source, merged as the queue must merge it
+  function automatic void ref_merge(input tag_t tag, input int unsigned key,
+                                    input lsu_cause_e cause, input va_t tval);
+    if (!ref_slots[tag].has_fault || key < ref_slots[tag].fault_key) begin
+      ref_slots[tag].has_fault = 1'b1;
+      ref_slots[tag].fault_key = key;
+      ref_slots[tag].cause = cause;
+      ref_slots[tag].tval = tval;
+    end
+  endfunction
+
+  task automatic random_fault(input int source, input tag_t tag);
+    lsu_instr_t value;
+    int fields;
+    int k;
+    bit part2;
+    lsu_fault_t report;
+    va_t tval;
+    value = ref_slots[tag].instr;
+    fields = int'(value.evl) * (int'(value.nf) + 1);
+    k = $urandom_range(fields - 1);
+    part2 = source != SourceAgu && $urandom_range(1);
+    tval = field_address(value, tag, k);
+    if (part2) tval = line_after(tval);
+    if (source == SourceAgu) begin
+      report = own_fault(tag, k, value.store ? LsuCauseStoreMisaligned : LsuCauseLoadMisaligned,
+                         1'b0, 1'b1, tval);
+      agu_fault_valid = 1'b1;
+      agu_fault = report;
+    end else if (source == SourceIss) begin
+      report = own_fault(tag, k, value.store ? LsuCauseStoreAccess : LsuCauseLoadAccess, part2,
+                         1'b0, '0);
+      iss_fault_valid = 1'b1;
+      iss_fault = report;
+    end else begin
+      report = own_fault(tag, k, LsuCauseLoadAccess, part2, 1'b0, '0);
+      ld_fault_valid = 1'b1;
+      ld_fault = report;
+    end
+    ref_merge(tag, 2 * k + int'(part2), report.cause, tval);
+    random_faults++;
+  endtask
+
+
+  task automatic test_random(input int unsigned count);
+    int unsigned accepted;
+    int unsigned order;
+    int unsigned idle;
+    tag_t tag;
+    do_reset();
+    for (int s = 0; s < LsuSlots; s++) begin
+      ref_slots[s] = '{default: '0, instr: '0, cause: LsuCauseNone};
+    end
+    accepted = 0;
+    order = 0;
+    idle = 0;
+    while ((accepted < count || valid_any()) && idle < 2000) begin
+      int unsigned now;
+      now = cycle;
+      idle++;
+
+      // commit, oldest uncommitted slot in flight
+      if ($urandom_range(3) == 0) begin
+        int pick;
+        pick = -1;
+        for (int s = 0; s < LsuSlots; s++) begin
+          if (ref_slots[s].live && !ref_slots[s].killed && !ref_slots[s].retired &&
+              !ref_slots[s].committed && (pick < 0 || older_than(
+                  tag_t'(s), tag_t'(pick)
+              ))) begin
+            pick = s;
+          end
+        end
+        if (pick >= 0 && !(cpl_valid && cpl.tag == tag_t'(pick) && cpl_ready)) begin
+          commit_valid = 1'b1;
+          commit_tag = tag_t'(pick);
+          ref_slots[pick].committed = 1'b1;
+        end
+      end
+
+      // kill of an uncommitted slot and every younger one in flight
+      if ($urandom_range(29) == 0) begin
+        int pick;
+        pick = $urandom_range(LsuSlots - 1);
+        if (ref_slots[pick].live && !ref_slots[pick].killed && !ref_slots[pick].retired &&
+            !ref_slots[pick].committed && !(commit_valid && commit_tag == tag_t'(pick)) &&
+            !(cpl_valid && cpl.tag == tag_t'(pick) && cpl_ready)) begin
+          kill_valid = 1'b1;
+          kill_tag   = tag_t'(pick);
+          random_kills++;
+          for (int s = 0; s < LsuSlots; s++) begin
+            if (ref_slots[s].live && !ref_slots[s].retired &&
+                !(cpl_valid && cpl.tag == tag_t'(s) && cpl_ready) &&
+                !older_than(
+                    tag_t'(s), tag_t'(pick)
+                )) begin
+              ref_slots[s].killed = 1'b1;
+              ref_slots[s].cpl_allowed = cpl_valid && cpl.tag == tag_t'(s);
+              if (!ref_slots[s].beat) ref_slots[s].agu_until = now;
+            end
+          end
+        end
+      end
+
+      // first beat of the oldest slot that has none
+      begin
+        int pick;
+        pick = -1;
+        for (int s = 0; s < LsuSlots; s++) begin
+          if (ref_slots[s].live && !ref_slots[s].beat && !ref_slots[s].killed &&
+              (pick < 0 || older_than(
+                  tag_t'(s), tag_t'(pick)
+              ))) begin
+            pick = s;
+          end
+        end
+        if (pick >= 0 && !first_hold && !kill_valid && $urandom_range(
+                1
+            ) && (!ref_slots[pick].instr.store || ref_slots[pick].committed)) begin
+          beat_first = 1'b1;
+          beat_first_slot = tag_t'(pick);
+          ref_slots[pick].beat = 1'b1;
+          ref_slots[pick].agu_until = now + $urandom_range(1, 6);
+        end
+      end
+
+      // own faults of slots with a beat and no record yet
+      for (int source = SourceAgu; source <= SourceLd; source++) begin
+        int pick;
+        pick = $urandom_range(LsuSlots - 1);
+        if ($urandom_range(
+                19
+            ) == 0 && ref_slots[pick].live && ref_slots[pick].beat && !ref_slots[pick].rec_sent &&
+                ref_slots[pick].instr.evl != '0) begin
+          random_fault(source, tag_t'(pick));
+        end
+      end
+
+      // translation records in the order of first beats
+      begin
+        int pick;
+        pick = -1;
+        for (int s = 0; s < LsuSlots; s++) begin
+          if (ref_slots[s].live && ref_slots[s].beat && !ref_slots[s].rec_sent &&
+              (pick < 0 || older_than(
+                  tag_t'(s), tag_t'(pick)
+              ))) begin
+            pick = s;
+          end
+        end
+        if (pick >= 0 && now >= ref_slots[pick].agu_until && $urandom_range(2) == 0) begin
+          lsu_instr_t value;
+          int fields;
+          int choice;
+          value = ref_slots[pick].instr;
+          fields = int'(value.evl) * (int'(value.nf) + 1);
+          choice = $urandom_range(9);
+          ref_slots[pick].rec_sent = 1'b1;
+          ref_slots[pick].ld_until = now + $urandom_range(8);
+          ref_slots[pick].st_until = now + $urandom_range(8);
+          if (choice == 0 && !ref_slots[pick].committed) begin
+            pass_record(tag_t'(pick), OutcomeFlush, CauseNone, '0, '0);
+            ref_slots[pick].flush = 1'b1;
+          end else if (choice < 4 && fields > 0) begin
+            int  k;
+            va_t tval;
+            k = $urandom_range(fields - 1);
+            tval = {$urandom(), $urandom()};
+            pass_record(tag_t'(pick), (value.fof && k > 0) ? OutcomeTrim : OutcomeTrap,
+                        value.store ? CauseStorePage : CauseLoadPage, tval, elem_idx_t'(k));
+            ref_merge(tag_t'(pick), 2 * k, value.store ? LsuCauseStorePage : LsuCauseLoadPage,
+                      tval);
+          end else begin
+            pass_record(tag_t'(pick), OutcomeComplete, CauseNone, '0, '0);
+          end
+        end
+      end
+
+      // new instruction
+      if (accepted < count && instr_ready && $urandom_range(2) == 0) begin
+        lsu_instr_t value;
+        value = random_instr();
+        tag = instr_tag;
+        instr_valid = 1'b1;
+        instr = value;
+        for (int r = 0; r < GroupRegs; r++) begin
+          for (int w = 0; w < VlenBits / 32; w++) begin
+            index_regs[tag][r][32*w+:32] = $urandom();
+          end
+        end
+        ref_slots[tag] = '{default: '0, instr: value, cause: LsuCauseNone};
+        ref_slots[tag].live = 1'b1;
+        ref_slots[tag].order = order;
+        ref_slots[tag].agu_until = '1;
+        ref_slots[tag].ld_until = '1;
+        ref_slots[tag].st_until = '1;
+        ref_slots[tag].op_until = now + $urandom_range(20);
+        order++;
+        accepted++;
+      end
+
+      cpl_ready = $urandom_range(3) != 0;
+      tval_req_ready = $urandom_range(3) != 0;
+      random_status(now + 1);
+      step();
+      instr_valid = 1'b0;
+      random_status(now + 1);
+      if (cpl_valid || free_valid || instr_ready) idle = 0;
+    end
+    check(idle < 2000, "random: traffic stalled");
+    for (int s = 0; s < LsuSlots; s++) begin
+      check(!slot[s].valid, $sformatf("random: slot %0d left valid", s));
+    end
+    $display(
+        "random: %0d instructions, %0d kills, %0d own faults, records %0d complete, %0d trap, %0d trim, %0d flush",
+        accepted, random_kills, random_faults, random_outcomes[0], random_outcomes[1],
+        random_outcomes[2], random_outcomes[3]);
+  endtask
+
+  function automatic bit valid_any();
+    for (int s = 0; s < LsuSlots; s++) begin
+      if (ref_slots[s].live) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // status levels that the other units would show in the cycle
+  function automatic void random_status(input int unsigned now);
+    for (int s = 0; s < LsuSlots; s++) begin
+      bit refetch;
+      refetch = tval_req_valid && tval_req_slot == tag_t'(s);
+      foreach (refetch_q[i]) begin
+        if (refetch_q[i].slot == tag_t'(s)) refetch = 1'b1;
+      end
+      agu_idle[s] = !ref_slots[s].live || now >= ref_slots[s].agu_until;
+      ld_idle[s] = !ref_slots[s].live || ref_slots[s].instr.store || !ref_slots[s].beat ||
+          (ref_slots[s].rec_sent && now >= ref_slots[s].ld_until);
+      st_busy[s] = ref_slots[s].live && ref_slots[s].instr.store && ref_slots[s].beat &&
+          !(ref_slots[s].rec_sent && now >= ref_slots[s].st_until);
+      op_busy[s] = (ref_slots[s].live && now < ref_slots[s].op_until) || refetch;
+    end
+  endfunction
+
+  // reference checks of records and frees in the random test
+  always @(negedge clk) begin
+    if (rst_n && random_on) begin
+      if (cpl_valid && cpl_ready) begin
+        check_random_cpl(cpl);
+      end
+      if (free_valid) begin
+        ref_slot_t entry;
+        entry = ref_slots[free_slot];
+        check(entry.live, "random: free of an empty slot");
+        check(entry.killed || entry.cpl_seen, "random: free before the record was taken");
+        ref_slots[free_slot].live = 1'b0;
+      end
+    end
+  end
+
+
+  function automatic void check_random_cpl(input lsu_cpl_t seen);
+    ref_slot_t entry;
+    int nf;
+    int k;
+    int seg;
+    outcome_e outcome;
+    entry = ref_slots[seen.tag];
+    check(entry.live && !entry.cpl_seen, "random: record of an empty or retired slot");
+    check(!entry.killed || entry.cpl_allowed, "random: record of a killed slot");
+    check(entry.rec_sent, "random: record before the translation record");
+    ref_slots[seen.tag].cpl_seen = 1'b1;
+    ref_slots[seen.tag].retired = 1'b1;
+    nf = int'(entry.instr.nf) + 1;
+    k = entry.fault_key / 2;
+    seg = k / nf;
+    if (entry.flush) begin
+      outcome = OutcomeFlush;
+    end else if (!entry.has_fault) begin
+      outcome = OutcomeComplete;
+    end else if (entry.instr.fof && seg > 0) begin
+      outcome = OutcomeTrim;
+    end else begin
+      outcome = OutcomeTrap;
+    end
+    random_outcomes[outcome]++;
+    check(seen.outcome == outcome, $sformatf(
+          "random: tag %0d outcome %s, expected %s", seen.tag, seen.outcome.name(), outcome.name()
+          ));
+    if (outcome inside {OutcomeTrap, OutcomeTrim}) begin
+      check(seen.cause == entry.cause && seen.tval == entry.tval && seen.idx == elem_idx_t'(seg),
+            $sformatf(
+            "random: tag %0d fault %0d %h %0d, expected %0d %h %0d",
+            seen.tag,
+            seen.cause,
+            seen.tval,
+            seen.idx,
+            entry.cause,
+            entry.tval,
+            seg
+            ));
+    end
+  endfunction
+
   initial begin
     string test;
     cycle = 0;
@@ -837,6 +1206,11 @@ module tb_lsu_queue;
     if (test == "all" || test == "tval") test_tval();
     if (test == "all" || test == "free_order") test_free_order();
     if (test == "all" || test == "reset") test_reset();
+    if (test == "all" || test == "random") begin
+      random_on = 1'b1;
+      test_random(400);
+      random_on = 1'b0;
+    end
     step(5);
     if (errors == 0 && checks > 0) begin
       $display("PASS: %0d checks", checks);
