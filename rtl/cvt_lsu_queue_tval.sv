@@ -257,15 +257,22 @@ module cvt_lsu_queue_tval
     endcase
   end
 
-  // assertions
-
+`ifndef SYNTHESIS
+  a_refetch_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   tval_req_valid_o && !tval_req_ready_i |=> tval_req_valid_o && $stable(
+      tval_req_valid_o && !tval_req_ready_i |=>
+      tval_req_valid_o && $stable(
       tval_req_slot_o
   ) && $stable(
       tval_req_vreg_o
   ));
 
+  m_refetch_answer :
   assume property (@(posedge clk_i) disable iff (!rst_ni) tval_rsp_valid_i |-> state_q == StRsp);
+
+  a_refetch_abandoned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == StRsp && state_d == StIdle |-> killed && !op_busy_i[slot_q]);
+`endif
 
 endmodule
