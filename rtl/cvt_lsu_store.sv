@@ -30,4 +30,498 @@ module cvt_lsu_store
     output lid_t      lid_drop_o
 );
 
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned WordBytes = 8;
+  localparam int unsigned WordBits = WordBytes * 8;
+  localparam int unsigned WordsPerRow = LineBytes / WordBytes;
+  localparam int unsigned NumWords = NumBanks * WordsPerRow;
+  localparam int unsigned WordIdxW = $clog2(NumWords);
+  localparam int unsigned ByteIdxW = $clog2(WordBytes);
+  localparam int unsigned PosW = 9;
+  localparam int unsigned SizeW = 4;
+  localparam int unsigned StepW = 4;
+  localparam int unsigned GroupByteW = ElemIdxW + 3;
+  localparam int unsigned RowOffW = GrpOffW - LineOffW;
+
+  typedef logic signed [PosW-1:0] pos_t;
+  typedef logic [SizeW-1:0] size_t;
+  typedef logic [WordIdxW-1:0] word_idx_t;
+  typedef logic [ByteIdxW-1:0] byte_idx_t;
+  typedef logic [WordBits-1:0] word_t;
+  typedef logic [NumWords-1:0][WordBits-1:0] words_t;
+
+  // one field or field part to place: its source word and byte and its line bytes
+  typedef struct packed {
+    logic                valid;
+    logic [LineOffW-1:0] off;
+    logic [2:0]          skip;
+    elem_idx_t           seg;
+    logic [2:0]          field;
+  } place_t;
+
+  typedef struct packed {
+    tag_t       slot;
+    logic       store;
+    line_t      line;
+    line_be_t   be;
+    line_data_t data;
+    lid_t       lid;
+  } out_entry_t;
+
+  // segment and field of the field t places after a field of field number zero
+  function automatic logic [2*StepW-1:0] seg_step(logic [StepW-1:0] t, logic [2:0] nf);
+    logic [  StepW-1:0] fields;
+    logic [  StepW-1:0] wraps;
+    logic [2*StepW-1:0] product;
+    fields = StepW'(nf) + StepW'(1);
+    wraps  = '0;
+    for (int m = 1; m < 2 ** StepW; m++) begin
+      if ((2 * StepW)'(t) >= (2 * StepW)'(m) * (2 * StepW)'(fields)) begin
+        wraps += StepW'(1);
+      end
+    end
+    product = (2 * StepW)'(wraps) * (2 * StepW)'(fields);
+    return {wraps, StepW'((2 * StepW)'(t) - product)};
+  endfunction
+
+  logic active_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // request stage: holds one request and sends one pass a cycle
+  logic                       s1_valid_q;
+  lsu_req_t                   s1_req_q;
+  logic                       s1_first_q;
+  elem_idx_t                  s1_seg_q;
+  logic       [          2:0] s1_field_q;
+  pos_t                       s1_pos_q;
+  logic       [ LineOffW-1:0] s1_last_byte_q;
+
+  lsu_instr_t                 s1_instr;
+  logic                       s1_killed;
+  logic                       s1_rows_ok;
+  logic                       s1_credit;
+  logic                       s1_issue;
+  logic                       s1_last;
+  pos_t                       s1_next_pos;
+  logic       [  2*StepW-1:0] s1_next_step;
+  logic                       req_take;
+
+  // pack stage control, registered at the pass
+  logic                       s2_valid_q;
+  logic                       s2_first_q;
+  logic                       s2_last_q;
+  logic                       s2_line_q;
+  tag_t                       s2_slot_q;
+  logic                       s2_store_q;
+  line_t                      s2_addr_q;
+  line_be_t                   s2_be_q;
+  lid_t                       s2_lid_q;
+  word_idx_t  [ MaxParts-1:0] s2_word_q;
+  byte_idx_t  [ MaxParts-1:0] s2_rot_q;
+  line_be_t   [ MaxParts-1:0] s2_sel_q;
+  rows_t                      s2_lo_q;
+  rows_t                      s2_hi_q;
+  logic       [ LineOffW-1:0] s2_shift_q;
+
+  word_idx_t  [ MaxParts-1:0] pass_word;
+  byte_idx_t  [ MaxParts-1:0] pass_rot;
+  line_be_t   [ MaxParts-1:0] pass_sel;
+  line_be_t   [ MaxParts-1:0] pass_cover;
+  place_t     [ MaxParts-1:0] place;
+  rows_t                      pass_rows;
+  rows_t                      line_lo;
+  rows_t                      line_hi;
+
+  // output queue; entry 0 is the memory request
+  out_entry_t [ OutDepth-1:0] out_q;
+  logic       [ OutDepth-1:0] out_valid_q;
+  logic       [ OutDepth-1:0] out_open_q;
+  logic                       out_offered_q;
+  logic       [OutCountW-1:0] out_count;
+  logic                       out_pop;
+  logic                       out_drop;
+  logic                       head_killed;
+  line_data_t                 packed_data;
+
+  assign s1_instr  = lsu_instr_t'(slot_instr_i[s1_req_q.slot]);
+  assign s1_killed = slot_i[s1_req_q.slot].killed;
+
+  // highest enabled byte, for the end of a segment line
+  function automatic logic [LineOffW-1:0] last_enabled(line_be_t be);
+    logic [LineOffW-1:0] last;
+    last = '0;
+    for (int j = 0; j < LineBytes; j++) begin
+      if (be[j]) begin
+        last = LineOffW'(j);
+      end
+    end
+    return last;
+  endfunction
+
+  // fields of this pass
+  always_comb begin
+    for (int s = 0; s < MaxParts; s++) begin
+      pos_t               pos;
+      logic [2*StepW-1:0] step;
+      pos = s1_pos_q + pos_t'(s << s1_instr.eew);
+      step = seg_step(StepW'(s1_field_q) + StepW'(s), s1_instr.nf);
+      place[s] = '0;
+      if (s1_req_q.kind == ReqElem) begin
+        place[s].valid = s1_req_q.part[s].valid;
+        place[s].off   = s1_req_q.part[s].off;
+        place[s].skip  = s1_req_q.part[s].skip;
+        place[s].seg   = s1_req_q.part[s].seg;
+        place[s].field = s1_req_q.part[s].field;
+      end else if (s1_req_q.kind == ReqSeg) begin
+        place[s].valid = pos < pos_t'(LineBytes);
+        if (pos < 0) begin
+          place[s].off  = '0;
+          place[s].skip = 3'(-pos);
+        end else begin
+          place[s].off  = LineOffW'(pos);
+          place[s].skip = '0;
+        end
+        place[s].seg   = s1_seg_q + elem_idx_t'(step[2*StepW-1:StepW]);
+        place[s].field = 3'(step[StepW-1:0]);
+      end
+    end
+  end
+
+  // source word, byte rotation and line bytes of each field
+  always_comb begin
+    for (int s = 0; s < MaxParts; s++) begin
+      logic  [GroupByteW-1:0] group_byte;
+      logic  [   RegIdxW-1:0] row;
+      size_t                  size;
+      size_t                  room;
+      logic  [ WordBytes-1:0] run;
+      group_byte = GroupByteW'(place[s].seg) << s1_instr.eew;
+      row = RegIdxW'(RegIdxW'(place[s].field) << s1_instr.emul) +
+          RegIdxW'(group_byte[GroupByteW-1:LineOffW]);
+      pass_word[s] = {row, group_byte[LineOffW-1:ByteIdxW]};
+      pass_rot[s] = group_byte[ByteIdxW-1:0] + ByteIdxW'(place[s].skip) -
+          place[s].off[ByteIdxW-1:0];
+      size = (size_t'(1) << s1_instr.eew) - size_t'(place[s].skip);
+      room = size_t'(7'(LineBytes) - 7'(place[s].off));
+      if ((7'(LineBytes) - 7'(place[s].off)) < 7'(size)) begin
+        size = room;
+      end
+      run = WordBytes'((9'(1) << size) - 9'(1));
+      pass_cover[s] = place[s].valid ? (line_be_t'(run) << place[s].off) : '0;
+    end
+
+    // a later part wins a shared byte
+    for (int s = 0; s < MaxParts; s++) begin
+      line_be_t later;
+      later = '0;
+      for (int t = s + 1; t < MaxParts; t++) begin
+        later |= pass_cover[t];
+      end
+      pass_sel[s] = pass_cover[s] & ~later & s1_req_q.be;
+      if (!s1_req_q.store || (s1_req_q.kind == ReqLine)) begin
+        pass_sel[s] = '0;
+      end
+    end
+  end
+
+  // two rows of a plain line
+  always_comb begin
+    logic signed [RowOffW-1:0] row_lo;
+    row_lo = RowOffW'(s1_req_q.grp_off >>> LineOffW);
+    for (int r = 0; r < NumBanks; r++) begin
+      line_lo[r] = row_lo == RowOffW'(r);
+      line_hi[r] = row_lo == RowOffW'(r - 1);
+    end
+    if (!s1_req_q.store || (s1_req_q.kind != ReqLine)) begin
+      line_lo = '0;
+      line_hi = '0;
+    end
+  end
+
+  // pass control
+  assign s1_rows_ok = !s1_req_q.store || s1_killed ||
+      ((s1_req_q.rows & ~sd_rows_i[s1_req_q.slot]) == '0);
+  assign s1_credit = !s1_first_q ||
+      (out_count + OutCountW'(s2_valid_q && s2_first_q) < OutCountW'(OutDepth));
+  assign s1_issue = s1_valid_q && s1_rows_ok && s1_credit;
+  assign s1_next_pos = s1_pos_q + pos_t'(WordBytes << s1_instr.eew);
+  assign s1_next_step = seg_step(StepW'(s1_field_q) + StepW'(MaxParts), s1_instr.nf);
+  assign s1_last = (s1_req_q.kind != ReqSeg) || !s1_req_q.store ||
+      (s1_next_pos > pos_t'({1'b0, s1_last_byte_q}));
+
+  assign req_ready_o = active_q && (!s1_valid_q || (s1_issue && s1_last));
+  assign req_take = req_valid_i && req_ready_o;
+
+  assign pass_rows = s1_req_q.store ? s1_req_q.rows : '0;
+  assign buf_rd_en_o = s1_issue ? pass_rows : '0;
+  assign buf_rd_slot_o = {NumBanks{s1_req_q.slot}};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (req_take) begin
+      s1_valid_q <= 1'b1;
+    end else if (s1_issue && s1_last) begin
+      s1_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_take) begin
+      s1_req_q <= req_i;
+      s1_first_q <= 1'b1;
+      s1_seg_q <= req_i.part[0].seg;
+      s1_field_q <= req_i.part[0].field;
+      s1_pos_q <= pos_t'(req_i.part[0].off) - pos_t'(req_i.part[0].skip);
+      s1_last_byte_q <= last_enabled(req_i.be);
+    end else if (s1_issue) begin
+      s1_first_q <= 1'b0;
+      s1_pos_q   <= s1_next_pos;
+      s1_seg_q   <= s1_seg_q + elem_idx_t'(s1_next_step[2*StepW-1:StepW]);
+      s1_field_q <= 3'(s1_next_step[StepW-1:0]);
+    end
+  end
+
+  // pack stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_issue) begin
+      s2_first_q <= s1_first_q;
+      s2_last_q <= s1_last;
+      s2_line_q <= s1_req_q.kind == ReqLine;
+      s2_slot_q <= s1_req_q.slot;
+      s2_store_q <= s1_req_q.store;
+      s2_addr_q <= s1_req_q.line;
+      s2_be_q <= s1_req_q.be;
+      s2_lid_q <= s1_req_q.lid;
+      s2_word_q <= pass_word;
+      s2_rot_q <= pass_rot;
+      s2_sel_q <= pass_sel;
+      s2_lo_q <= line_lo;
+      s2_hi_q <= line_hi;
+      s2_shift_q <= s1_req_q.grp_off[LineOffW-1:0];
+    end
+  end
+
+  // Field bytes are gathered one aligned word per part, rotated into place and merged by
+  // one-hot byte selects, so the pack stage holds no adder or comparator.
+  always_comb begin
+    words_t     words;
+    line_data_t merged;
+    line_data_t lo_row;
+    line_data_t hi_row;
+    line_data_t line_data;
+    words  = words_t'(buf_rd_data_i);
+    merged = '0;
+    for (int s = 0; s < MaxParts; s++) begin
+      word_t word;
+      word_t rotated;
+      word = words[s2_word_q[s]];
+      rotated = word_t'({word, word} >> (s2_rot_q[s] * 8));
+      for (int j = 0; j < LineBytes; j++) begin
+        if (s2_sel_q[s][j]) begin
+          merged[j*8+:8] |= rotated[(j%WordBytes)*8+:8];
+        end
+      end
+    end
+
+    lo_row = '0;
+    hi_row = '0;
+    for (int r = 0; r < NumBanks; r++) begin
+      if (s2_lo_q[r]) begin
+        lo_row |= buf_rd_data_i[r];
+      end
+      if (s2_hi_q[r]) begin
+        hi_row |= buf_rd_data_i[r];
+      end
+    end
+    line_data = line_data_t'({hi_row, lo_row} >> (s2_shift_q * 8));
+    for (int j = 0; j < LineBytes; j++) begin
+      if (!s2_be_q[j]) begin
+        line_data[j*8+:8] = '0;
+      end
+    end
+
+    packed_data = s2_line_q ? line_data : merged;
+  end
+
+  // output queue
+  always_comb begin
+    out_count = '0;
+    for (int e = 0; e < OutDepth; e++) begin
+      out_count += OutCountW'(out_valid_q[e] || out_open_q[e]);
+    end
+  end
+
+  assign head_killed = slot_i[out_q[0].slot].killed;
+  assign mem_req_valid_o = out_valid_q[0] && (out_offered_q || !head_killed);
+  assign out_drop = out_valid_q[0] && !out_offered_q && head_killed;
+  assign out_pop = (mem_req_valid_o && mem_req_ready_i) || out_drop;
+
+  always_comb begin
+    lsu_mem_req_t request;
+    request.store = out_q[0].store;
+    request.line = out_q[0].line;
+    request.be = out_q[0].be;
+    request.data = out_q[0].data;
+    request.lid = out_q[0].lid;
+    mem_req_o = mem_req_t'(request);
+  end
+
+  assign lid_drop_valid_o = out_drop && !out_q[0].store;
+  assign lid_drop_o = out_q[0].lid;
+
+  // an unfinished segment line stays open in the entry after the last complete one
+  logic [OutCountW-1:0] out_target;
+
+  assign out_target = out_count - OutCountW'(out_pop) - OutCountW'(!s2_first_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= '0;
+      out_open_q <= '0;
+      out_offered_q <= 1'b0;
+    end else begin
+      for (int e = 0; e < OutDepth; e++) begin
+        logic next_valid;
+        logic next_open;
+        if (out_pop) begin
+          next_valid = (e + 1 < OutDepth) && out_valid_q[(e+1)%OutDepth];
+          next_open  = (e + 1 < OutDepth) && out_open_q[(e+1)%OutDepth];
+        end else begin
+          next_valid = out_valid_q[e];
+          next_open  = out_open_q[e];
+        end
+        if (s2_valid_q && (out_target == OutCountW'(e))) begin
+          next_valid = s2_last_q;
+          next_open  = !s2_last_q;
+        end
+        out_valid_q[e] <= next_valid;
+        out_open_q[e]  <= next_open;
+      end
+      if (out_pop) begin
+        out_offered_q <= 1'b0;
+      end else if (mem_req_valid_o) begin
+        out_offered_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < OutDepth; e++) begin
+      out_entry_t source;
+      source = (out_pop && (e + 1 < OutDepth)) ? out_q[(e+1)%OutDepth] : out_q[e];
+      if (s2_valid_q && (out_target == OutCountW'(e))) begin
+        if (s2_first_q) begin
+          out_q[e].slot <= s2_slot_q;
+          out_q[e].store <= s2_store_q;
+          out_q[e].line <= s2_addr_q;
+          out_q[e].be <= s2_be_q;
+          out_q[e].lid <= s2_lid_q;
+          out_q[e].data <= packed_data;
+        end else begin
+          out_q[e] <= source;
+          out_q[e].data <= source.data | packed_data;
+        end
+      end else if (out_pop && (e + 1 < OutDepth)) begin
+        out_q[e] <= source;
+      end
+    end
+  end
+
+  // unused fields
+  logic unused;
+
+  always_comb begin
+    unused = ^{s1_req_q.first_k, s1_req_q.first_part2, s1_instr.form, s1_instr.store, s1_instr.fof,
+               s1_instr.idx_eew, s1_instr.idx_emul, s1_instr.masked, s1_instr.evl,
+               s1_instr.vstart, s1_instr.base, s1_instr.stride};
+    for (int s = 0; s < MaxParts; s++) begin
+      unused ^= ^s1_req_q.part[s].k;
+    end
+  end
+
+  // busy slots, from registered state only
+  always_comb begin
+    st_busy_o = '0;
+    if (s1_valid_q) begin
+      st_busy_o[s1_req_q.slot] = 1'b1;
+    end
+    if (s2_valid_q) begin
+      st_busy_o[s2_slot_q] = 1'b1;
+    end
+    for (int e = 0; e < OutDepth; e++) begin
+      if (out_valid_q[e] || out_open_q[e]) begin
+        st_busy_o[out_q[e].slot] = 1'b1;
+      end
+    end
+  end
+
+`ifndef SYNTHESIS
+  // disable iff on the asynchronous reset is not a synchronous use of it
+  // verilator lint_off SYNCASYNCNET
+
+  // both handshakes held until taken
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_valid_o && !mem_req_ready_i |=> mem_req_valid_o && $stable(
+      mem_req_o
+  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_i && !req_ready_o |=> req_valid_i && $stable(
+      req_i
+  ));
+
+  // no request of a killed slot offered in a new cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_valid_o && !out_offered_q |-> !slot_i[out_q[0].slot].killed);
+
+  // output queue bounds and packing
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q |-> out_target < OutCountW'(OutDepth));
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && !s2_first_q |-> out_open_q[out_target + OutCountW'(out_pop)]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && s2_first_q |-> (out_open_q == '0));
+  for (genvar e = 1; e < OutDepth; e++) begin : gen_out_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        (out_valid_q[e] || out_open_q[e]) |-> out_valid_q[e-1]);
+  end
+
+  // store data read only from rows that operand fetch has written
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_issue && s1_req_q.store && !s1_killed |->
+      (buf_rd_en_o & ~sd_rows_i[s1_req_q.slot]) == '0);
+
+  // every placed byte comes from a row that the request names
+  for (genvar s = 0; s < MaxParts; s++) begin : gen_part_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        s1_issue && (pass_sel[s] != '0) |->
+        s1_req_q.rows[pass_word[s][WordIdxW-1:ByteIdxW]]);
+  end
+
+  // load identifiers fit the request field
+  initial assert (Cfg.load_ids <= MaxLids);
+
+  // a segment line has at least two fields a segment
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_valid_q && (s1_req_q.kind == ReqSeg) |-> s1_instr.nf != '0);
+
+  // verilator lint_on SYNCASYNCNET
+`endif
+
 endmodule
