@@ -1,0 +1,650 @@
+module tb_lsu_store;
+  import cvt_pkg::*;
+  import cvt_lsu_pkg::*;
+
+  localparam int unsigned Rows = GroupRegs;
+  localparam int unsigned Timeout = 20000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  lsu_slot_t    [LsuSlots-1:0] slot;
+  lsu_instr_t   [LsuSlots-1:0] instr;
+  rows_t        [LsuSlots-1:0] sd_rows;
+  logic                        req_valid;
+  lsu_req_t                    req;
+  logic                        req_ready;
+  logic         [NumBanks-1:0] rd_en;
+  tag_t         [NumBanks-1:0] rd_slot;
+  vreg_t        [NumBanks-1:0] rd_data;
+  logic                        mem_valid;
+  lsu_mem_req_t                mem_req;
+  logic                        mem_ready;
+  tag_mask_t                   st_busy;
+  logic                        drop_valid;
+  lid_t                        drop_lid;
+
+  cvt_lsu_store u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .slot_i          (slot),
+      .slot_instr_i    (instr),
+      .sd_rows_i       (sd_rows),
+      .req_valid_i     (req_valid),
+      .req_i           (req),
+      .req_ready_o     (req_ready),
+      .buf_rd_en_o     (rd_en),
+      .buf_rd_slot_o   (rd_slot),
+      .buf_rd_data_i   (rd_data),
+      .mem_req_valid_o (mem_valid),
+      .mem_req_o       (mem_req),
+      .mem_req_ready_i (mem_ready),
+      .st_busy_o       (st_busy),
+      .lid_drop_valid_o(drop_valid),
+      .lid_drop_o      (drop_lid)
+  );
+
+  // data buffer: fixed contents, a row not yet written reads as noise
+  logic [7:0] buffer[LsuSlots][Rows][LineBytes];
+
+  always_ff @(posedge clk) begin
+    for (int r = 0; r < NumBanks; r++) begin
+      for (int j = 0; j < LineBytes; j++) begin
+        if (rd_en[r] && sd_rows[rd_slot[r]][r]) begin
+          rd_data[r][j*8+:8] <= buffer[rd_slot[r]][r][j];
+        end else begin
+          rd_data[r][j*8+:8] <= 8'($urandom);
+        end
+      end
+    end
+  end
+
+  // expected memory requests, in order
+  typedef struct {
+    lsu_mem_req_t req;
+    tag_t         slot;
+  } expect_t;
+
+  lsu_req_t drive_q              [$];
+  expect_t  expect_q             [$];
+  int       errors = 0;
+  string    test_name = "reset";
+  int       cycle = 0;
+  int       sent = 0;
+  int       dropped = 0;
+  int       ready_percent = 100;
+  int       gap_percent = 0;
+  int       first_mem_cycle = -1;
+  int       last_mem_cycle = -1;
+  int       first_req_cycle = -1;
+
+  function automatic int eew_bytes(tag_t s);
+    return 1 << instr[s].eew;
+  endfunction
+
+  // source byte of field f of segment i, byte b of the field
+  function automatic logic [7:0] field_byte(tag_t s, int i, int f, int b);
+    int row;
+    int at;
+    row = f * (1 << instr[s].emul) + (i * eew_bytes(s)) / LineBytes;
+    at  = (i * eew_bytes(s)) % LineBytes + b;
+    return buffer[s][row][at];
+  endfunction
+
+  function automatic int field_row(tag_t s, int i, int f);
+    return f * (1 << instr[s].emul) + (i * eew_bytes(s)) / LineBytes;
+  endfunction
+
+  // expected data, from the line's bytes back to the group
+  function automatic line_data_t expected_data(lsu_req_t r);
+    line_data_t data;
+    int         eew;
+    int         nf;
+    data = '0;
+    eew  = eew_bytes(r.slot);
+    nf   = int'(instr[r.slot].nf) + 1;
+    if (!r.store) begin
+      return '0;
+    end
+    case (r.kind)
+      ReqLine: begin
+        for (int j = 0; j < LineBytes; j++) begin
+          int g;
+          g = int'(r.grp_off) + j;
+          if (r.be[j]) begin
+            data[j*8+:8] = buffer[r.slot][g/LineBytes][g%LineBytes];
+          end
+        end
+      end
+      ReqSeg: begin
+        for (int j = 0; j < LineBytes; j++) begin
+          int g;
+          int k;
+          g = int'(r.grp_off) + j;
+          if (r.be[j]) begin
+            k = g / eew;
+            data[j*8+:8] = field_byte(r.slot, k / nf, k % nf, g % eew);
+          end
+        end
+      end
+      default: begin
+        for (int p = 0; p < MaxParts; p++) begin
+          if (r.part[p].valid) begin
+            for (int b = 0; b < eew - int'(r.part[p].skip); b++) begin
+              int j;
+              j = int'(r.part[p].off) + b;
+              if (j < LineBytes && r.be[j]) begin
+                data[j*8+:8] = field_byte(r.slot, int'(r.part[p].seg), int'(r.part[p].field),
+                                          int'(r.part[p].skip) + b);
+              end
+            end
+          end
+        end
+      end
+    endcase
+    return data;
+  endfunction
+
+  task automatic push(lsu_req_t r);
+    expect_t e;
+    r.line = line_t'($urandom) ^ line_t'(expect_q.size());
+    e.req.store = r.store;
+    e.req.line = r.line;
+    e.req.be = r.be;
+    e.req.data = expected_data(r);
+    e.req.lid = r.lid;
+    e.slot = r.slot;
+    drive_q.push_back(r);
+    expect_q.push_back(e);
+  endtask
+
+  // a plain unit-stride line at group offset grp_off
+  task automatic push_line(tag_t s, logic store, int grp_off, int mask_percent);
+    lsu_req_t r;
+    int       total;
+    r = '0;
+    r.slot = s;
+    r.store = store;
+    r.kind = ReqLine;
+    r.grp_off = grp_off_t'(grp_off);
+    r.lid = lid_t'($urandom);
+    total = int'(instr[s].nf + 1) * LineBytes * (1 << instr[s].emul);
+    for (int j = 0; j < LineBytes; j++) begin
+      int g;
+      g = grp_off + j;
+      if (g >= 0 && g < total && ($urandom_range(99) >= mask_percent)) begin
+        r.be[j] = 1'b1;
+      end
+      if (g >= 0 && g < total) begin
+        r.rows[g/LineBytes] = 1'b1;
+      end
+    end
+    push(r);
+  endtask
+
+  // a segment line; masked fields are left out of the byte enables
+  task automatic push_seg(tag_t s, logic store, int grp_off, int mask_percent);
+    lsu_req_t r;
+    int       eew;
+    int       nf;
+    int       total;
+    int       first;
+    int       k;
+    r = '0;
+    eew = eew_bytes(s);
+    nf = int'(instr[s].nf) + 1;
+    total = nf * (LineBytes << instr[s].emul);
+    r.slot = s;
+    r.store = store;
+    r.kind = ReqSeg;
+    r.grp_off = grp_off_t'(grp_off);
+    r.lid = lid_t'($urandom);
+    first = grp_off < 0 ? 0 : grp_off;
+    k = first / eew;
+    r.part[0].valid = 1'b1;
+    r.part[0].off = LineOffW'(first - grp_off);
+    r.part[0].skip = 3'(first % eew);
+    r.part[0].seg = elem_idx_t'(k / nf);
+    r.part[0].field = 3'(k % nf);
+    r.part[0].k = elem_idx_t'(k);
+    for (int f = k; f * eew < grp_off + LineBytes && f * eew < total; f++) begin
+      logic on;
+      on = $urandom_range(99) >= mask_percent;
+      for (int b = 0; b < eew; b++) begin
+        int j;
+        j = f * eew + b - grp_off;
+        if (j >= 0 && j < LineBytes) begin
+          r.be[j] = on;
+          r.rows[field_row(s, f/nf, f%nf)] = 1'b1;
+        end
+      end
+    end
+    push(r);
+  endtask
+
+  // element parts; each entry is segment, field, line offset and skip
+  task automatic push_elem(tag_t s, logic store, int count, int seg[8], int field[8], int off[8],
+                           int skip[8]);
+    lsu_req_t r;
+    int       eew;
+    r = '0;
+    eew = eew_bytes(s);
+    r.slot = s;
+    r.store = store;
+    r.kind = ReqElem;
+    r.lid = lid_t'($urandom);
+    for (int p = 0; p < count; p++) begin
+      r.part[p].valid = 1'b1;
+      r.part[p].seg = elem_idx_t'(seg[p]);
+      r.part[p].field = 3'(field[p]);
+      r.part[p].off = LineOffW'(off[p]);
+      r.part[p].skip = 3'(skip[p]);
+      r.rows[field_row(s, seg[p], field[p])] = 1'b1;
+      for (int b = 0; b < eew - skip[p] && off[p] + b < LineBytes; b++) begin
+        r.be[off[p]+b] = 1'b1;
+      end
+    end
+    push(r);
+  endtask
+
+  task automatic push_random_elem(tag_t s, logic store, logic shared);
+    int seg[8];
+    int field[8];
+    int off[8];
+    int skip[8];
+    int count;
+    int eew;
+    int segs;
+    eew   = eew_bytes(s);
+    segs  = (LineBytes << instr[s].emul) / eew;
+    count = $urandom_range(8, 1);
+    for (int p = 0; p < count; p++) begin
+      seg[p]   = $urandom_range(segs - 1);
+      field[p] = $urandom_range(int'(instr[s].nf));
+      skip[p]  = 0;
+      off[p]   = $urandom_range(LineBytes - 1);
+      if ($urandom_range(5) == 0) begin
+        skip[p] = $urandom_range(eew - 1);
+        off[p]  = 0;
+      end
+      if (shared && p > 0 && $urandom_range(1) == 0) begin
+        off[p] = off[p-1] + $urandom_range(eew - 1);
+        off[p] = off[p] % LineBytes;
+      end
+    end
+    push_elem(s, store, count, seg, field, off, skip);
+  endtask
+
+  // request driver
+  logic req_fire;
+  logic mem_fire;
+  logic req_fire_q = 1'b0;
+
+  always @(posedge clk) begin
+    req_fire_q <= req_fire;
+  end
+
+  assign req_fire = req_valid && req_ready;
+  assign mem_fire = mem_valid && mem_ready;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (req_valid && req_fire_q) begin
+        req_valid <= 1'b0;
+      end
+      if ((!req_valid || req_fire_q) && drive_q.size() != 0 && ($urandom_range(
+              99
+          ) >= gap_percent)) begin
+        req <= drive_q.pop_front();
+        req_valid <= 1'b1;
+      end
+      mem_ready <= $urandom_range(99) < ready_percent;
+    end
+  end
+
+
+  // monitor and scoreboard
+  logic         mem_held_q = 1'b0;
+  lsu_mem_req_t mem_last_q;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n) begin
+      if (req_fire && first_req_cycle < 0) begin
+        first_req_cycle = cycle;
+      end
+      if (mem_held_q && (!mem_valid || mem_req != mem_last_q)) begin
+        $error("memory request changed before it was taken");
+        errors++;
+      end
+      if (mem_valid && !mem_held_q && slot[expect_head_slot()].killed) begin
+        $error("new memory request of a killed slot");
+        errors++;
+      end
+      if (mem_fire) begin
+        if (expect_q.size() == 0) begin
+          $error("unexpected memory request");
+          errors++;
+        end else begin
+          expect_t e;
+          e = expect_q.pop_front();
+          if (mem_req !== e.req) begin
+            $error("%s: memory request %0d mismatch: got store %0b line %h be %h lid %0d",
+                   test_name, sent, mem_req.store, mem_req.line, mem_req.be, mem_req.lid);
+            for (int j = 0; j < LineBytes; j++) begin
+              if (mem_req.data[j*8+:8] !== e.req.data[j*8+:8] || mem_req.be[j] !== e.req.be[j])
+              begin
+                $display("  byte %0d: got %h be %0b, expected %h be %0b", j, mem_req.data[j*8+:8],
+                         mem_req.be[j], e.req.data[j*8+:8], e.req.be[j]);
+              end
+            end
+            errors++;
+          end
+          sent++;
+          if (first_mem_cycle < 0) begin
+            first_mem_cycle = cycle;
+          end
+          last_mem_cycle = cycle;
+        end
+      end
+      if (drop_valid) begin
+        expect_t e;
+        e = expect_q.pop_front();
+        if (e.req.store || !slot[e.slot].killed || drop_lid !== e.req.lid) begin
+          $error("wrong load dropped: lid %0d", drop_lid);
+          errors++;
+        end
+        dropped++;
+      end
+      if (drop_valid && mem_fire) begin
+        $error("drop and request in one cycle");
+        errors++;
+      end
+      mem_held_q <= mem_valid && !mem_ready;
+      mem_last_q <= mem_req;
+    end
+  end
+
+  function automatic tag_t expect_head_slot();
+    return expect_q.size() != 0 ? expect_q[0].slot : '0;
+  endfunction
+
+  task automatic drain(string name);
+    int wait_cycles;
+    wait_cycles = 0;
+    test_name   = name;
+    while ((expect_q.size() != 0 || drive_q.size() != 0 || req_valid) && wait_cycles < Timeout)
+    begin
+      @(posedge clk);
+      wait_cycles++;
+    end
+    if (wait_cycles >= Timeout) begin
+      $error("%s: timed out with %0d requests expected", name, expect_q.size());
+      errors++;
+      expect_q.delete();
+      drive_q.delete();
+    end
+    repeat (4) @(posedge clk);
+    if (st_busy != '0) begin
+      $error("%s: store path busy after the last request", name);
+      errors++;
+    end
+  endtask
+
+  task automatic set_instr(tag_t s, logic store, int nf, int eew, int emul);
+    instr[s] = '0;
+    instr[s].form = FormUnit;
+    instr[s].store = store;
+    instr[s].nf = 3'(nf - 1);
+    instr[s].eew = 2'(eew);
+    instr[s].emul = 2'(emul);
+    slot[s] = '0;
+    slot[s].valid = 1'b1;
+    slot[s].committed = 1'b1;
+    sd_rows[s] = '1;
+  endtask
+
+  task automatic measure_start();
+    first_mem_cycle = -1;
+    last_mem_cycle = -1;
+    first_req_cycle = -1;
+    sent = 0;
+  endtask
+
+  // segment lines of one slot over a whole run, no gaps and the memory always ready
+  task automatic segment_rate(int nf, int eew);
+    int  fields;
+    int  lines;
+    int  span;
+    real rate;
+    set_instr(2, 1'b1, nf, eew, 3 - $clog2(nf));
+    fields = nf * ((LineBytes << instr[2].emul) >> eew);
+    lines  = (fields << eew) / LineBytes;
+    measure_start();
+    for (int run = 0; run < 8192 / fields; run++) begin
+      for (int l = 0; l < lines; l++) begin
+        push_seg(2, 1'b1, l * LineBytes, 0);
+      end
+    end
+    fields = fields * (8192 / fields);
+    drain($sformatf("segment rate NF %0d EEW %0d", nf, 8 << eew));
+    span = last_mem_cycle - first_req_cycle + 1;
+    rate = real'(fields) / real'(span);
+    $display("segment NF %0d EEW %0d: %0d fields in %0d cycles, %.2f a cycle", nf, 8 << eew,
+             fields, span, rate);
+    if (rate < 7.0) begin
+      $error("segment pack below seven fields a cycle");
+      errors++;
+    end
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    req_valid = 1'b0;
+    req = '0;
+    mem_ready = 1'b0;
+    slot = '0;
+    instr = '0;
+    sd_rows = '0;
+    for (int s = 0; s < LsuSlots; s++) begin
+      for (int r = 0; r < Rows; r++) begin
+        for (int j = 0; j < LineBytes; j++) begin
+          buffer[s][r][j] = 8'($urandom);
+        end
+      end
+    end
+
+    // outputs quiet in reset
+    repeat (3) @(posedge clk);
+    if (mem_valid || req_ready || drop_valid || rd_en != '0) begin
+      $error("valid or ready output high in reset");
+      errors++;
+    end
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // latency of one plain store line on an idle unit
+    set_instr(0, 1'b1, 1, 0, 3);
+    measure_start();
+    push_line(0, 1'b1, 64, 0);
+    drain("latency");
+    $display("store line latency: %0d cycles from request to memory",
+             last_mem_cycle - first_req_cycle);
+    if (last_mem_cycle - first_req_cycle > 3) begin
+      $error("store line latency above three cycles");
+      errors++;
+    end
+
+    // misaligned line rotate, first line before the group and a partly enabled last line
+    measure_start();
+    for (int l = -1; l < 8; l++) begin
+      push_line(0, 1'b1, l * LineBytes + 3, 0);
+    end
+    push_line(0, 1'b1, -3, 0);
+    for (int n = 0; n < 40; n++) begin
+      push_line(0, 1'b1, int'($urandom_range(511 + 63)) - 63, 30);
+    end
+    drain("line rotate");
+
+    // plain line rate: one request a cycle
+    measure_start();
+    for (int l = 0; l < 64; l++) begin
+      push_line(0, 1'b1, (l % 8) * LineBytes + 3, 0);
+    end
+    drain("line rate");
+    $display("line rate: %0d requests in %0d cycles", sent, last_mem_cycle - first_mem_cycle + 1);
+    if (last_mem_cycle - first_mem_cycle + 1 > sent + 1) begin
+      $error("plain lines slower than one a cycle");
+      errors++;
+    end
+
+    // segment pack at NF 3 and NF 8, every element width, aligned and misaligned runs
+    for (int eew = 0; eew < 4; eew++) begin
+      set_instr(1, 1'b1, 3, eew, 1);
+      for (int l = 0; l < 6; l++) begin
+        push_seg(1, 1'b1, l * LineBytes - ((eew == 0) ? 0 : 2), 0);
+      end
+      for (int n = 0; n < 20; n++) begin
+        push_seg(1, 1'b1, int'($urandom_range(6 * LineBytes)) - 32, 25);
+      end
+      drain($sformatf("segment NF 3 EEW %0d", 8 << eew));
+      set_instr(1, 1'b1, 8, eew, 0);
+      for (int l = 0; l < 8; l++) begin
+        push_seg(1, 1'b1, l * LineBytes, 0);
+      end
+      for (int n = 0; n < 20; n++) begin
+        push_seg(1, 1'b1, int'($urandom_range(8 * LineBytes)) - 8, 25);
+      end
+      drain($sformatf("segment NF 8 EEW %0d", 8 << eew));
+    end
+    for (int nf = 2; nf <= 8; nf++) begin
+      for (int eew = 0; eew < 4; eew++) begin
+        for (int emul = 0; (nf << emul) <= 8; emul++) begin
+          set_instr(3, 1'b1, nf, eew, emul);
+          for (int n = 0; n < 6; n++) begin
+            push_seg(3, 1'b1, int'($urandom_range(nf * (LineBytes << emul))) - 8, 20);
+          end
+          drain($sformatf("segment NF %0d EEW %0d EMUL %0d", nf, 8 << eew, 1 << emul));
+        end
+      end
+    end
+
+    // segment rate at the targets
+    segment_rate(2, 0);
+    segment_rate(3, 0);
+    segment_rate(4, 0);
+    segment_rate(8, 0);
+    segment_rate(2, 2);
+    segment_rate(3, 2);
+    segment_rate(4, 2);
+    segment_rate(8, 2);
+
+    // coalesced element stores with shared bytes, then random element parts
+    for (int eew = 0; eew < 4; eew++) begin
+      int seg  [8];
+      int field[8];
+      int off  [8];
+      int skip [8];
+      set_instr(2, 1'b1, 2, eew, 1);
+      for (int p = 0; p < 8; p++) begin
+        seg[p]   = p * 3;
+        field[p] = p % 2;
+        off[p]   = 8;
+        skip[p]  = 0;
+      end
+      push_elem(2, 1'b1, 8, seg, field, off, skip);
+      for (int p = 0; p < 8; p++) begin
+        off[p] = 60 - p;
+      end
+      push_elem(2, 1'b1, 8, seg, field, off, skip);
+      for (int n = 0; n < 60; n++) begin
+        push_random_elem(2, 1'b1, 1'b1);
+      end
+      drain($sformatf("element EEW %0d", 8 << eew));
+    end
+
+    // element rate: one request a cycle
+    measure_start();
+    for (int n = 0; n < 64; n++) begin
+      push_random_elem(2, 1'b1, 1'b0);
+    end
+    drain("element rate");
+    $display("element rate: %0d requests in %0d cycles", sent,
+             last_mem_cycle - first_mem_cycle + 1);
+    if (last_mem_cycle - first_mem_cycle + 1 > sent + 1) begin
+      $error("element requests slower than one a cycle");
+      errors++;
+    end
+
+    // back-pressure at the memory port and gaps at the request port, all kinds mixed
+    ready_percent = 40;
+    gap_percent   = 30;
+    set_instr(0, 1'b1, 1, 1, 3);
+    set_instr(1, 1'b1, 3, 2, 1);
+    set_instr(2, 1'b1, 4, 0, 1);
+    set_instr(3, 1'b0, 2, 3, 2);
+    for (int n = 0; n < 300; n++) begin
+      case ($urandom_range(
+          4
+      ))
+        0: push_line(0, 1'b1, int'($urandom_range(511 + 63)) - 63, 10);
+        1: push_seg(1, 1'b1, int'($urandom_range(3 * LineBytes * 2)) - 8, 10);
+        2: push_random_elem(2, 1'b1, 1'b1);
+        3: push_seg(3, 1'b0, int'($urandom_range(3 * LineBytes * 4)), 10);
+        default: push_line(3, 1'b0, int'($urandom_range(511)), 10);
+      endcase
+    end
+    drain("back-pressure");
+
+    // store data rows that arrive late
+    ready_percent = 80;
+    gap_percent   = 0;
+    set_instr(1, 1'b1, 3, 2, 1);
+    sd_rows[1] = '0;
+    measure_start();
+    for (int l = 0; l < 6; l++) begin
+      push_seg(1, 1'b1, l * LineBytes, 0);
+    end
+    sd_rows[1] = 6'b111011;
+    repeat (40) @(negedge clk);
+    if (sent != 0) begin
+      $error("store sent before its rows were written");
+      errors++;
+    end
+    sd_rows[1] = '1;
+    drain("late rows");
+
+    // killed loads not yet offered are dropped and reported
+    ready_percent = 20;
+    set_instr(3, 1'b0, 1, 3, 3);
+    set_instr(0, 1'b1, 1, 0, 3);
+    for (int n = 0; n < 12; n++) begin
+      push_line(3, 1'b0, n * LineBytes, 0);
+    end
+    repeat (8) @(negedge clk);
+    slot[3].killed = 1'b1;
+    for (int n = 0; n < 4; n++) begin
+      push_line(0, 1'b1, n * LineBytes, 0);
+    end
+    drain("kill");
+    $display("kill: %0d loads dropped", dropped);
+    if (dropped == 0) begin
+      $error("no load of the killed slot was dropped");
+      errors++;
+    end
+
+    if (errors == 0) begin
+      $display("PASS tb_lsu_store");
+    end else begin
+      $error("FAIL tb_lsu_store: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule
