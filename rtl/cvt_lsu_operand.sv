@@ -118,8 +118,9 @@ module cvt_lsu_operand
   // program order pointers
   //
   // Each kind walks the slots in allocation order. The lag counts allocated slots that the
-  // pointer has not passed, so a pointer never runs ahead of the allocation and never skips
-  // a slot that was freed and allocated again.
+  // pointer has not passed, so a pointer never runs ahead of the allocation. A pointer
+  // leaves a slot in the cycle it is freed, because the queue may allocate it again in the
+  // next cycle and its counters would then still be the old instruction's.
   tag_t       [   NumKinds-1:0] ptr_q;
   lag_t       [   NumKinds-1:0] lag_q;
   logic       [   NumKinds-1:0] cand;
@@ -229,7 +230,7 @@ module cvt_lsu_operand
     for (int k = 0; k < NumKinds; k++) begin
       tag_t p;
       p = ptr_q[k];
-      pass[k] = (lag_q[k] != '0) && (!slot_i[p].valid || slot_i[p].killed || !remain[k][p]);
+      pass[k] = (lag_q[k] != '0) && (!slot_live[p] || !remain[k][p]);
     end
     pass[OpMask] = pass[OpMask] || take[OpMask];
     pass[OpIndex] = pass[OpIndex] ||
