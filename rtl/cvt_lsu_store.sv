@@ -104,7 +104,10 @@ module cvt_lsu_store
   pos_t                       s1_pos_q;
   logic       [ LineOffW-1:0] s1_last_byte_q;
 
-  lsu_instr_t                 s1_instr;
+  lsu_instr_t                 req_instr;
+  logic       [          1:0] s1_eew_q;
+  logic       [          1:0] s1_emul_q;
+  logic       [          2:0] s1_nf_q;
   logic                       s1_killed;
   logic                       s1_rows_ok;
   logic                       s1_credit;
@@ -151,7 +154,8 @@ module cvt_lsu_store
   logic                       head_killed;
   line_data_t                 packed_data;
 
-  assign s1_instr  = lsu_instr_t'(slot_instr_i[s1_req_q.slot]);
+  // element width and counts are taken with the request, off the slot's input path
+  assign req_instr = lsu_instr_t'(slot_instr_i[req_i.slot]);
   assign s1_killed = slot_i[s1_req_q.slot].killed;
 
   // highest enabled byte, for the end of a segment line
@@ -171,8 +175,8 @@ module cvt_lsu_store
     for (int s = 0; s < MaxParts; s++) begin
       pos_t               pos;
       logic [2*StepW-1:0] step;
-      pos = s1_pos_q + pos_t'(s << s1_instr.eew);
-      step = seg_step(StepW'(s1_field_q) + StepW'(s), s1_instr.nf);
+      pos = s1_pos_q + pos_t'(s << s1_eew_q);
+      step = seg_step(StepW'(s1_field_q) + StepW'(s), s1_nf_q);
       place[s] = '0;
       if (s1_req_q.kind == ReqElem) begin
         place[s].valid = s1_req_q.part[s].valid;
@@ -203,13 +207,13 @@ module cvt_lsu_store
       size_t                  size;
       size_t                  room;
       logic  [ WordBytes-1:0] run;
-      group_byte = GroupByteW'(place[s].seg) << s1_instr.eew;
-      row = RegIdxW'(RegIdxW'(place[s].field) << s1_instr.emul) +
+      group_byte = GroupByteW'(place[s].seg) << s1_eew_q;
+      row = RegIdxW'(RegIdxW'(place[s].field) << s1_emul_q) +
           RegIdxW'(group_byte[GroupByteW-1:LineOffW]);
       pass_word[s] = {row, group_byte[LineOffW-1:ByteIdxW]};
       pass_rot[s] = group_byte[ByteIdxW-1:0] + ByteIdxW'(place[s].skip) -
           place[s].off[ByteIdxW-1:0];
-      size = (size_t'(1) << s1_instr.eew) - size_t'(place[s].skip);
+      size = (size_t'(1) << s1_eew_q) - size_t'(place[s].skip);
       room = size_t'(7'(LineBytes) - 7'(place[s].off));
       if ((7'(LineBytes) - 7'(place[s].off)) < 7'(size)) begin
         size = room;
@@ -252,8 +256,8 @@ module cvt_lsu_store
   assign s1_credit = !s1_first_q ||
       (out_count + OutCountW'(s2_valid_q && s2_first_q) < OutCountW'(OutDepth));
   assign s1_issue = s1_valid_q && s1_rows_ok && s1_credit;
-  assign s1_next_pos = s1_pos_q + pos_t'(WordBytes << s1_instr.eew);
-  assign s1_next_step = seg_step(StepW'(s1_field_q) + StepW'(MaxParts), s1_instr.nf);
+  assign s1_next_pos = s1_pos_q + pos_t'(WordBytes << s1_eew_q);
+  assign s1_next_step = seg_step(StepW'(s1_field_q) + StepW'(MaxParts), s1_nf_q);
   assign s1_last = (s1_req_q.kind != ReqSeg) || !s1_req_q.store ||
       (s1_next_pos > pos_t'({1'b0, s1_last_byte_q}));
 
@@ -277,6 +281,9 @@ module cvt_lsu_store
   always_ff @(posedge clk_i) begin
     if (req_take) begin
       s1_req_q <= req_i;
+      s1_eew_q <= req_instr.eew;
+      s1_emul_q <= req_instr.emul;
+      s1_nf_q <= req_instr.nf;
       s1_first_q <= 1'b1;
       s1_seg_q <= req_i.part[0].seg;
       s1_field_q <= req_i.part[0].field;
@@ -448,9 +455,9 @@ module cvt_lsu_store
   logic unused;
 
   always_comb begin
-    unused = ^{s1_req_q.first_k, s1_req_q.first_part2, s1_instr.form, s1_instr.store, s1_instr.fof,
-               s1_instr.idx_eew, s1_instr.idx_emul, s1_instr.masked, s1_instr.evl,
-               s1_instr.vstart, s1_instr.base, s1_instr.stride};
+    unused = ^{s1_req_q.first_k, s1_req_q.first_part2, req_instr.form, req_instr.store, req_instr.fof,
+               req_instr.idx_eew, req_instr.idx_emul, req_instr.masked, req_instr.evl,
+               req_instr.vstart, req_instr.base, req_instr.stride};
     for (int s = 0; s < MaxParts; s++) begin
       unused ^= ^s1_req_q.part[s].k;
     end
@@ -519,7 +526,7 @@ module cvt_lsu_store
 
   // a segment line has at least two fields a segment
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s1_valid_q && (s1_req_q.kind == ReqSeg) |-> s1_instr.nf != '0);
+      s1_valid_q && (s1_req_q.kind == ReqSeg) |-> s1_nf_q != '0);
 
   // verilator lint_on SYNCASYNCNET
 `endif
