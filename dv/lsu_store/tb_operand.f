@@ -1,0 +1,4 @@
+rtl/cvt_pkg.sv
+rtl/cvt_lsu_pkg.sv
+rtl/cvt_lsu_operand.sv
+dv/lsu_store/tb_lsu_operand.sv
