@@ -426,6 +426,13 @@ module tb_lsu_operand;
     end
   endtask
 
+  // a run that hangs fails
+  initial begin
+    repeat (100000) @(posedge clk);
+    $error("FAIL tb_lsu_operand: no end after 100000 cycles");
+    $finish;
+  end
+
   initial begin
     int  seed;
     real rate;

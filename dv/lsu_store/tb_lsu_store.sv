@@ -440,6 +440,13 @@ module tb_lsu_store;
     end
   endtask
 
+  // a run that hangs fails
+  initial begin
+    repeat (200000) @(posedge clk);
+    $error("FAIL tb_lsu_store: no end after 200000 cycles");
+    $finish;
+  end
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) begin
