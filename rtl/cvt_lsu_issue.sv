@@ -47,4 +47,725 @@ module cvt_lsu_issue
     output lsu_fault_t iss_fault_o
 );
 
+  localparam int unsigned CreditW = 5;
+  localparam evl_t NoLimit = '1;
+
+  typedef struct packed {
+    lsu_req_t            req;
+    logic [LineOffW-1:0] first;
+    logic [LineOffW-1:0] last;
+    elem_idx_t           k_last;
+    logic                multi;
+  } stage_t;
+
+  function automatic pmp_req_t pmp_of(stage_t stage);
+    pmp_req_t pmp;
+    pmp       = '0;
+    pmp.pa    = {stage.req.line, stage.first};
+    pmp.count = PmpCountW'(stage.last) - PmpCountW'(stage.first) + PmpCountW'(1);
+    pmp.store = stage.req.store;
+    return pmp;
+  endfunction
+
+  function automatic line_be_t bytes_of(logic [LineOffW-1:0] first, logic [LineOffW:0] count);
+    return line_be_t'(((65'd1 << count) - 65'd1) << first);
+  endfunction
+
+  // per-slot fault limits
+  logic      [LsuSlots-1:0] squash_q;
+  elem_idx_t [LsuSlots-1:0] squash_k_q;
+  logic      [LsuSlots-1:0] denied_q;
+  elem_idx_t [LsuSlots-1:0] denied_k_q;
+  evl_t      [LsuSlots-1:0] limit;
+  tag_mask_t                killed;
+
+  always_comb begin
+    for (int s = 0; s < LsuSlots; s++) begin
+      limit[s] = NoLimit;
+      if (slot_i[s].fault && evl_t'(slot_i[s].fault_k) < limit[s]) begin
+        limit[s] = evl_t'(slot_i[s].fault_k);
+      end
+      if (squash_q[s] && evl_t'(squash_k_q[s]) < limit[s]) begin
+        limit[s] = evl_t'(squash_k_q[s]);
+      end
+      if (denied_q[s] && evl_t'(denied_k_q[s]) < limit[s]) begin
+        limit[s] = evl_t'(denied_k_q[s]);
+      end
+      killed[s] = slot_i[s].killed;
+    end
+  end
+
+  // result groups
+  logic      group_squash;
+  tag_t      group_squash_slot;
+  elem_idx_t group_squash_k;
+  logic      head_valid;
+  tag_t      head_slot;
+  tag_mask_t group_busy;
+  logic      head_drop;
+
+  logic      [1:0] lead_valid;
+  elem_idx_t [1:0] lead_k;
+  logic      [1:0] lead_squash;
+  line_t     [1:0] lead_line;
+  logic      [1:0] lead_straddle;
+  line_t     [1:0] lead_line2;
+
+  logic                elem_valid;
+  logic                elem_dead;
+  logic                elem_take;
+  lsu_req_t            elem_req;
+  logic [LineOffW-1:0] elem_first;
+  logic [LineOffW-1:0] elem_last;
+
+  cvt_lsu_issue_group #(
+      .Cfg     (Cfg),
+      .instr_t (instr_t),
+      .result_t(result_t)
+  ) u_group (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .slot_instr_i   (slot_instr_i),
+      .result_valid_i (result_valid_i),
+      .result_i       (result_i),
+      .result_ready_o (result_ready_o),
+      .squash_valid_o (group_squash),
+      .squash_slot_o  (group_squash_slot),
+      .squash_k_o     (group_squash_k),
+      .head_valid_o   (head_valid),
+      .head_slot_o    (head_slot),
+      .busy_o         (group_busy),
+      .limit_i        (limit[head_slot]),
+      .drop_i         (head_drop),
+      .lead_valid_o   (lead_valid),
+      .lead_k_o       (lead_k),
+      .lead_squash_o  (lead_squash),
+      .lead_line_o    (lead_line),
+      .lead_straddle_o(lead_straddle),
+      .lead_line2_o   (lead_line2),
+      .elem_valid_o   (elem_valid),
+      .elem_dead_o    (elem_dead),
+      .elem_take_i    (elem_take),
+      .elem_req_o     (elem_req),
+      .elem_first_o   (elem_first),
+      .elem_last_o    (elem_last)
+  );
+
+  // translation records
+  logic   running_q;
+  logic   record_q;
+  fault_t record_data_q;
+  logic   record_pass;
+
+  assign fault_ready_o = running_q && !record_q;
+
+  // line walker
+  logic                walk_start;
+  logic                walk_lead;
+  logic                walk_ended;
+  logic                walk_emit_ok;
+  logic                walk_active;
+  tag_t                walk_slot;
+  logic                walk_finish;
+  logic                walk_dropped;
+  logic                walk_valid;
+  logic                walk_emit;
+  lsu_req_t            walk_req;
+  logic [LineOffW-1:0] walk_first;
+  logic [LineOffW-1:0] walk_last;
+
+  cvt_lsu_issue_line #(
+      .instr_t(instr_t)
+  ) u_line (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .alloc_valid_i  (alloc_valid_i),
+      .alloc_slot_i   (alloc_slot_i),
+      .slot_instr_i   (slot_instr_i),
+      .mask_i         (mask_i),
+      .start_i        (walk_start),
+      .lead_i         (walk_lead),
+      .lead_slot_i    (head_slot),
+      .lead_valid_i   (lead_valid),
+      .lead_k_i       (lead_k),
+      .lead_squash_i  (lead_squash),
+      .lead_line_i    (lead_line),
+      .lead_straddle_i(lead_straddle),
+      .lead_line2_i   (lead_line2),
+      .ended_i        (walk_ended),
+      .killed_i       (killed[walk_slot]),
+      .limit_i        (limit[walk_slot]),
+      .emit_ok_i      (walk_emit_ok),
+      .active_o       (walk_active),
+      .slot_o         (walk_slot),
+      .finish_o       (walk_finish),
+      .dropped_o      (walk_dropped),
+      .emit_valid_o   (walk_valid),
+      .emit_o         (walk_emit),
+      .emit_req_o     (walk_req),
+      .emit_first_o   (walk_first),
+      .emit_last_o    (walk_last)
+  );
+
+  // head group dispatch
+  tag_mask_t started_q;
+  logic      head_line;
+  logic      head_ours;
+
+  assign head_line = slot_instr_i[head_slot].form == FormUnit;
+  assign head_ours = walk_active && (walk_slot == head_slot);
+
+  always_comb begin
+    walk_start = 1'b0;
+    walk_lead  = 1'b0;
+    head_drop  = 1'b0;
+    if (head_valid) begin
+      if (killed[head_slot]) begin
+        head_drop = 1'b1;
+      end else if (head_line) begin
+        if (head_ours) begin
+          walk_lead = 1'b1;
+          head_drop = 1'b1;
+        end else if (!started_q[head_slot]) begin
+          if (!walk_active || walk_finish) begin
+            walk_start = 1'b1;
+            walk_lead  = 1'b1;
+            head_drop  = 1'b1;
+          end
+        end else begin
+          head_drop = 1'b1;
+        end
+      end else if (!walk_active && elem_dead) begin
+        head_drop = 1'b1;
+      end
+    end
+  end
+
+  assign walk_ended = (head_valid && head_slot != walk_slot)
+                    || (record_q && record_data_q.tag == walk_slot);
+
+  // issue stages
+  logic     i1_q;
+  stage_t   i1_data_q;
+  pmp_req_t pmp_q;
+  logic     i2_q;
+  stage_t   i2_data_q;
+  logic     i2_fresh_q;
+  logic     i2_deny_q;
+  logic     out_q;
+  lsu_req_t out_data_q;
+  logic     replay_q;
+  stage_t   replay_data_q;
+  logic [MaxParts-1:0] replay_parts_q;
+  line_be_t replay_be_q;
+  logic     held_q;
+  stage_t   held_data_q;
+
+  logic [MaxLids-1:0] lid_free_q;
+  logic [CreditW-1:0] credit_q;
+
+  // stage 2 decision
+  instr_t i2_instr;
+  evl_t   i2_limit;
+  logic   i2_deny;
+  logic   i2_drop;
+  logic   i2_fault;
+  logic   i2_replay;
+  logic   i2_above;
+  logic   i2_send;
+  logic   i2_leave;
+  logic   out_free;
+  logic   lid_any;
+  lid_t   lid_pick;
+  logic   credit_any;
+  logic   need_credit;
+
+  assign i2_instr    = slot_instr_i[i2_data_q.req.slot];
+  assign i2_limit    = limit[i2_data_q.req.slot];
+  assign i2_deny     = i2_fresh_q ? pmp_deny_i : i2_deny_q;
+  assign i2_drop     = i2_q && (killed[i2_data_q.req.slot]
+                              || evl_t'(i2_data_q.req.first_k) >= i2_limit);
+  assign i2_above    = evl_t'(i2_data_q.k_last) >= i2_limit;
+  assign i2_fault    = i2_q && !i2_drop && i2_deny && !i2_data_q.multi;
+  assign i2_replay   = i2_q && !i2_drop && (i2_deny || i2_above) && i2_data_q.multi;
+  assign out_free    = !out_q || req_ready_i;
+  assign need_credit = !i2_data_q.req.store && (i2_data_q.req.kind == ReqSeg);
+  assign credit_any  = credit_q != '0;
+  assign i2_send     = i2_q && !i2_drop && !i2_deny && !i2_above && out_free
+                     && (i2_data_q.req.store || lid_any) && (!need_credit || credit_any);
+  assign i2_leave    = i2_drop || i2_fault || i2_replay || i2_send;
+
+  always_comb begin
+    lid_any  = 1'b0;
+    lid_pick = '0;
+    for (int l = MaxLids - 1; l >= 0; l--) begin
+      if (lid_free_q[l]) begin
+        lid_any  = 1'b1;
+        lid_pick = lid_t'(l);
+      end
+    end
+  end
+
+  // stage 1 and its sources
+  logic   i1_to_i2;
+  logic   i1_to_held;
+  logic   i1_load_ok;
+  logic   build_ok;
+  logic   build_slot_ok;
+  logic   i1_load;
+  stage_t i1_next;
+  logic   replay_take;
+  logic   replay_stop;
+  logic   held_take;
+
+  assign i1_to_i2   = i1_q && (!i2_q || i2_leave) && !i2_replay;
+  assign i1_to_held = i1_q && i2_replay;
+  assign i1_load_ok = (!i1_q || i1_to_i2) && !i2_replay;
+  assign build_ok   = i1_load_ok && !replay_q && !held_q;
+
+  // replay: one field part at a time, in field order
+  instr_t              replay_instr;
+  stage_t              replay_part;
+  logic [MaxParts-1:0] replay_parts_next;
+  line_be_t            replay_be_next;
+  logic                replay_empty;
+  elem_idx_t           replay_k;
+
+  assign replay_instr = slot_instr_i[replay_data_q.req.slot];
+
+  always_comb begin
+    logic [LineOffW-1:0] first;
+    logic [LineOffW:0]   count;
+    logic [LineOffW:0]   room;
+    logic [2:0]          skip;
+    logic [$clog2(MaxParts)-1:0] pick;
+    grp_off_t            x_first;
+
+    replay_part       = replay_data_q;
+    replay_parts_next = replay_parts_q;
+    replay_be_next    = replay_be_q;
+    replay_k          = '0;
+    first             = '0;
+    count             = '0;
+    pick              = '0;
+    x_first           = '0;
+    skip              = '0;
+
+    if (replay_data_q.req.kind == ReqElem) begin
+      for (int p = MaxParts - 1; p >= 0; p--) begin
+        if (replay_parts_q[p]) begin
+          pick = ($clog2(MaxParts))'(p);
+        end
+      end
+      replay_part.req.part = '0;
+      replay_part.req.part[0] = replay_data_q.req.part[pick];
+      first = replay_data_q.req.part[pick].off;
+      skip  = replay_data_q.req.part[pick].skip;
+      replay_k = replay_data_q.req.part[pick].k;
+      replay_parts_next[pick] = 1'b0;
+    end else begin
+      for (int j = LineBytes - 1; j >= 0; j--) begin
+        if (replay_be_q[j]) begin
+          first = LineOffW'(j);
+        end
+      end
+      x_first  = replay_data_q.req.grp_off + grp_off_t'(first);
+      skip     = 3'(x_first) & ((3'd1 << replay_instr.eew) - 3'd1);
+      replay_k = elem_idx_t'(x_first >>> replay_instr.eew);
+    end
+
+    room  = (LineOffW + 1)'(LineBytes) - (LineOffW + 1)'(first);
+    count = (LineOffW + 1)'(4'd1 << replay_instr.eew) - (LineOffW + 1)'(skip);
+    if (room < count) begin
+      count = room;
+    end
+    replay_part.req.be = bytes_of(first, count);
+    replay_part.first  = first;
+    replay_part.last   = first + LineOffW'(count - 1'b1);
+    if (replay_data_q.req.kind != ReqElem) begin
+      replay_be_next = replay_be_q & ~replay_part.req.be;
+      replay_part.req.be = replay_part.req.be & replay_be_q;
+    end
+    replay_empty = (replay_data_q.req.kind == ReqElem) ? (replay_parts_next == '0) :
+        (replay_be_next == '0);
+  end
+
+  assign replay_stop = replay_q && (killed[replay_data_q.req.slot]
+                                 || evl_t'(replay_k) >= limit[replay_data_q.req.slot]
+                                 || (i2_fault && i2_data_q.req.slot == replay_data_q.req.slot));
+  assign replay_take = replay_q && !replay_stop && i1_load_ok;
+  assign held_take   = !replay_q && held_q && i1_load_ok;
+
+  // builder
+  tag_t build_slot;
+  assign build_slot    = walk_active ? walk_slot : head_slot;
+  assign build_slot_ok = build_ok && ord_clear_i[build_slot];
+  assign walk_emit_ok  = build_slot_ok;
+  assign elem_take     = build_slot_ok && !walk_active && head_valid && !head_line
+                       && !killed[head_slot] && elem_valid;
+
+  always_comb begin
+    i1_load = 1'b0;
+    i1_next = '0;
+    if (replay_take) begin
+      i1_load = 1'b1;
+      i1_next = replay_part;
+    end else if (held_take) begin
+      i1_load = 1'b1;
+      i1_next = held_data_q;
+    end else if (walk_emit) begin
+      i1_load         = 1'b1;
+      i1_next.req     = walk_req;
+      i1_next.first   = walk_first;
+      i1_next.last    = walk_last;
+    end else if (elem_take) begin
+      i1_load         = 1'b1;
+      i1_next.req     = elem_req;
+      i1_next.first   = elem_first;
+      i1_next.last    = elem_last;
+    end
+  end
+
+  // request completion between stage 1 and stage 2
+  instr_t i1_instr;
+  stage_t i2_next;
+
+  assign i1_instr = slot_instr_i[i1_data_q.req.slot];
+
+  always_comb begin
+    grp_off_t  x_first;
+    grp_off_t  x_last;
+    elem_idx_t k_first;
+    elem_idx_t seg_first;
+    elem_idx_t seg_last;
+    logic [2:0] skip;
+    logic [5:0] row_first;
+    logic [5:0] row_last;
+    logic [2:0] emul_mask;
+
+    i2_next   = i1_data_q;
+    emul_mask = (3'd1 << i1_instr.emul) - 3'd1;
+    x_first   = i1_data_q.req.grp_off + grp_off_t'(i1_data_q.first);
+    x_last    = i1_data_q.req.grp_off + grp_off_t'(i1_data_q.last);
+    k_first   = elem_idx_t'(x_first >>> i1_instr.eew);
+    skip      = 3'(x_first) & ((3'd1 << i1_instr.eew) - 3'd1);
+    seg_first = field_seg(k_first, i1_instr.nf);
+    seg_last  = field_seg(elem_idx_t'(x_last >>> i1_instr.eew), i1_instr.nf);
+    row_first = 6'((12'(seg_first) << i1_instr.eew) >> LineOffW);
+    row_last  = 6'((12'(seg_last) << i1_instr.eew) >> LineOffW);
+
+    if (i1_data_q.req.kind == ReqElem) begin
+      i2_next.req.first_k     = i1_data_q.req.part[0].k;
+      i2_next.req.first_part2 = i1_data_q.req.part[0].skip != '0;
+      i2_next.multi           = i1_data_q.req.part[1].valid;
+      i2_next.k_last          = i1_data_q.req.part[0].k;
+      i2_next.req.rows        = '0;
+      for (int p = 0; p < MaxParts; p++) begin
+        if (i1_data_q.req.part[p].valid) begin
+          i2_next.k_last = i1_data_q.req.part[p].k;
+          i2_next.req.rows[3'((3'(i1_data_q.req.part[p].field) << i1_instr.emul)
+                             + 3'((12'(i1_data_q.req.part[p].seg) << i1_instr.eew) >> LineOffW))]
+              = 1'b1;
+        end
+      end
+    end else begin
+      i2_next.req.first_k     = k_first;
+      i2_next.req.first_part2 = skip != '0;
+      i2_next.k_last          = elem_idx_t'(x_last >>> i1_instr.eew);
+      i2_next.multi           = i2_next.k_last != k_first;
+      i2_next.req.rows        = '0;
+      for (int r = 0; r < GroupRegs; r++) begin
+        if ((3'(r) >> i1_instr.emul) <= i1_instr.nf
+            && (6'(3'(r) & emul_mask) == row_first || 6'(3'(r) & emul_mask) == row_last)) begin
+          i2_next.req.rows[r] = 1'b1;
+        end
+      end
+      if (i1_data_q.req.kind == ReqSeg) begin
+        i2_next.req.part[0].valid = 1'b1;
+        i2_next.req.part[0].off   = i1_data_q.first;
+        i2_next.req.part[0].skip  = skip;
+        i2_next.req.part[0].seg   = seg_first;
+        i2_next.req.part[0].field = 3'(k_first - seg_first * elem_idx_t'(i1_instr.nf + 4'd1));
+        i2_next.req.part[0].k     = k_first;
+      end
+    end
+  end
+
+  // rows closed by a request that leaves: every row below its first segment
+  instr_t out_instr;
+  rows_t  out_below;
+  logic   out_fire;
+
+  assign out_instr = slot_instr_i[out_data_q.slot];
+  assign out_fire  = out_q && req_ready_i;
+
+  always_comb begin
+    elem_idx_t seg;
+    logic [5:0] row_start;
+    seg = (out_data_q.kind == ReqLine) ? out_data_q.first_k : out_data_q.part[0].seg;
+    row_start = 6'((12'(seg) << out_instr.eew) >> LineOffW);
+    for (int r = 0; r < GroupRegs; r++) begin
+      out_below[r] = 6'(3'(r) & ((3'd1 << out_instr.emul) - 3'd1)) < row_start;
+    end
+  end
+
+  // record pass
+  tag_mask_t in_issue;
+
+  always_comb begin
+    in_issue = group_busy;
+    if (walk_active) begin
+      in_issue[walk_slot] = 1'b1;
+    end
+    if (i1_q) begin
+      in_issue[i1_data_q.req.slot] = 1'b1;
+    end
+    if (i2_q) begin
+      in_issue[i2_data_q.req.slot] = 1'b1;
+    end
+    if (out_q) begin
+      in_issue[out_data_q.slot] = 1'b1;
+    end
+    if (replay_q) begin
+      in_issue[replay_data_q.req.slot] = 1'b1;
+    end
+    if (held_q) begin
+      in_issue[held_data_q.req.slot] = 1'b1;
+    end
+  end
+
+  assign record_pass = record_q && !in_issue[record_data_q.tag];
+
+  // state
+  logic       rec_valid_q;
+  fault_t     rec_q;
+  logic       iss_fault_valid_q;
+  lsu_fault_t iss_fault_q;
+  rows_t [LsuSlots-1:0] rows_closed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q         <= 1'b0;
+      record_q          <= 1'b0;
+      record_data_q     <= '0;
+      rec_valid_q       <= 1'b0;
+      rec_q             <= '0;
+      squash_q          <= '0;
+      squash_k_q        <= '0;
+      denied_q          <= '0;
+      denied_k_q        <= '0;
+      started_q         <= '0;
+      rows_closed_q     <= '0;
+      i1_q              <= 1'b0;
+      i1_data_q         <= '0;
+      pmp_q             <= '0;
+      i2_q              <= 1'b0;
+      i2_data_q         <= '0;
+      i2_fresh_q        <= 1'b0;
+      i2_deny_q         <= 1'b0;
+      out_q             <= 1'b0;
+      out_data_q        <= '0;
+      replay_q          <= 1'b0;
+      replay_data_q     <= '0;
+      replay_parts_q    <= '0;
+      replay_be_q       <= '0;
+      held_q            <= 1'b0;
+      held_data_q       <= '0;
+      lid_free_q        <= MaxLids'((64'd1 << Cfg.load_ids) - 64'd1);
+      credit_q          <= CreditW'(Cfg.rsp_lines);
+      iss_fault_valid_q <= 1'b0;
+      iss_fault_q       <= '0;
+    end else begin
+      running_q <= 1'b1;
+
+      // records
+      if (fault_valid_i && fault_ready_o) begin
+        record_q      <= 1'b1;
+        record_data_q <= fault_i;
+      end
+      rec_valid_q <= record_pass;
+      if (record_pass) begin
+        record_q                            <= 1'b0;
+        rec_q                               <= record_data_q;
+        rows_closed_q[record_data_q.tag]    <= '1;
+      end
+
+      // fault limits
+      if (group_squash && (!squash_q[group_squash_slot]
+                           || group_squash_k < squash_k_q[group_squash_slot])) begin
+        squash_q[group_squash_slot]   <= 1'b1;
+        squash_k_q[group_squash_slot] <= group_squash_k;
+      end
+      if (i2_fault && (!denied_q[i2_data_q.req.slot]
+                       || i2_data_q.req.first_k < denied_k_q[i2_data_q.req.slot])) begin
+        denied_q[i2_data_q.req.slot]   <= 1'b1;
+        denied_k_q[i2_data_q.req.slot] <= i2_data_q.req.first_k;
+      end
+      if (walk_start) begin
+        started_q[head_slot] <= 1'b1;
+      end
+
+      // stage 1
+      if (i1_load) begin
+        i1_q      <= 1'b1;
+        i1_data_q <= i1_next;
+        pmp_q     <= pmp_of(i1_next);
+      end else if (i1_to_i2 || i1_to_held) begin
+        i1_q <= 1'b0;
+      end
+
+      // stage 2
+      i2_fresh_q <= i1_to_i2;
+      if (i1_to_i2) begin
+        i2_q      <= 1'b1;
+        i2_data_q <= i2_next;
+      end else if (i2_leave) begin
+        i2_q <= 1'b0;
+      end
+      if (i2_fresh_q) begin
+        i2_deny_q <= pmp_deny_i;
+      end
+
+      // output
+      if (i2_send) begin
+        out_q               <= 1'b1;
+        out_data_q          <= i2_data_q.req;
+        out_data_q.lid      <= i2_data_q.req.store ? '0 : lid_pick;
+      end else if (out_fire) begin
+        out_q <= 1'b0;
+      end
+
+      // replay and the request it holds back
+      if (i2_replay) begin
+        replay_q       <= 1'b1;
+        replay_data_q  <= i2_data_q;
+        replay_parts_q <= '0;
+        for (int p = 0; p < MaxParts; p++) begin
+          replay_parts_q[p] <= i2_data_q.req.part[p].valid;
+        end
+        replay_be_q <= i2_data_q.req.be;
+      end else if (replay_stop) begin
+        replay_q <= 1'b0;
+      end else if (replay_take) begin
+        replay_parts_q <= replay_parts_next;
+        replay_be_q    <= replay_be_next;
+        if (replay_empty) begin
+          replay_q <= 1'b0;
+        end
+      end
+      if (i1_to_held) begin
+        held_q      <= 1'b1;
+        held_data_q <= i1_data_q;
+      end else if (held_take) begin
+        held_q <= 1'b0;
+      end
+
+      // identifiers and credits
+      lid_free_q <= (lid_free_q & ~((i2_send && !i2_data_q.req.store) ?
+                                    (MaxLids'(1) << lid_pick) : '0)) | lid_free_i;
+      credit_q <= credit_q - CreditW'(i2_send && need_credit) + CreditW'(seg_credit_ret_i);
+
+      // faults found here
+      iss_fault_valid_q <= i2_fault;
+      if (i2_fault) begin
+        iss_fault_q            <= '0;
+        iss_fault_q.slot       <= i2_data_q.req.slot;
+        iss_fault_q.k          <= i2_data_q.req.first_k;
+        iss_fault_q.cause      <= i2_data_q.req.store ? LsuCauseStoreAccess : LsuCauseLoadAccess;
+        iss_fault_q.part2      <= i2_data_q.req.first_part2;
+        iss_fault_q.tval_valid <= 1'b0;
+      end
+
+      // rows
+      if (out_fire) begin
+        rows_closed_q[out_data_q.slot] <= rows_closed_q[out_data_q.slot] | out_below;
+      end
+
+      // a new instruction clears its slot
+      if (alloc_valid_i) begin
+        squash_q[alloc_slot_i]      <= 1'b0;
+        denied_q[alloc_slot_i]      <= 1'b0;
+        started_q[alloc_slot_i]     <= 1'b0;
+        rows_closed_q[alloc_slot_i] <= '0;
+      end
+    end
+  end
+
+  // outputs
+  assign pmp_valid_o       = i1_q;
+  assign pmp_o             = pmp_q;
+  assign req_valid_o       = out_q;
+  assign req_o             = out_data_q;
+  assign lid_wr_valid_o    = out_fire && !out_data_q.store;
+  assign lid_wr_o          = out_data_q;
+  assign rows_closed_o     = rows_closed_q;
+  assign rec_valid_o       = rec_valid_q;
+  assign rec_o             = rec_q;
+  assign iss_fault_valid_o = iss_fault_valid_q;
+  assign iss_fault_o       = iss_fault_q;
+
+  // assertions
+`ifndef SYNTHESIS
+  tag_mask_t            order_seen_q;
+  rows_t [LsuSlots-1:0] rows_past_q;
+  logic                 alloc_past_q;
+  tag_t                 alloc_slot_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_seen_q      <= '0;
+      rows_past_q       <= '0;
+      alloc_past_q      <= 1'b0;
+      alloc_slot_past_q <= '0;
+    end else begin
+      order_seen_q <= order_seen_q | ord_clear_i;
+      if (alloc_valid_i) begin
+        order_seen_q[alloc_slot_i] <= ord_clear_i[alloc_slot_i];
+      end
+      rows_past_q       <= rows_closed_q;
+      alloc_past_q      <= alloc_valid_i;
+      alloc_slot_past_q <= alloc_slot_i;
+    end
+  end
+
+  a_req_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o));
+  a_req_ordered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   req_valid_o |-> order_seen_q[req_o.slot]);
+  a_req_below_fault :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   i2_send |-> evl_t'(i2_data_q.k_last) < i2_limit);
+  a_req_has_bytes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> req_o.be != '0);
+  a_lid_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   i2_send && !i2_data_q.req.store |-> lid_free_q[lid_pick]);
+  a_lid_free_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lid_free_i & lid_free_q) == '0);
+  a_credit_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditW'(Cfg.rsp_lines));
+  a_credit_taken :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) i2_send && need_credit |-> credit_any);
+  a_replay_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) i2_replay |-> !replay_q && !held_q);
+  a_record_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rec_valid_o |-> rows_closed_o[rec_o.tag] == '1);
+  a_fault_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fault_valid_i && !fault_ready_o |=> fault_valid_i && $stable(fault_i));
+  a_reset_quiet :
+  assert property (@(posedge clk_i) !rst_ni |-> !req_valid_o && !pmp_valid_o && !rec_valid_o
+                   && !lid_wr_valid_o && !iss_fault_valid_o && !fault_ready_o && !result_ready_o);
+
+  for (genvar s = 0; s < LsuSlots; s++) begin : g_rows
+    a_rows_monotonic :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     !(alloc_past_q && alloc_slot_past_q == tag_t'(s))
+                     |-> (rows_closed_q[s] & rows_past_q[s]) == rows_past_q[s]);
+  end
+`endif
+
 endmodule

@@ -1,0 +1,440 @@
+module cvt_lsu_issue_line
+  import cvt_pkg::*;
+  import cvt_lsu_pkg::*;
+#(
+    parameter type instr_t = cvt_lsu_pkg::lsu_instr_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic                     alloc_valid_i,
+    input tag_t                     alloc_slot_i,
+    input instr_t    [LsuSlots-1:0] slot_instr_i,
+    input vreg_t     [LsuSlots-1:0] mask_i,
+
+    input logic                    start_i,
+    input logic                    lead_i,
+    input tag_t                    lead_slot_i,
+    input logic      [        1:0] lead_valid_i,
+    input elem_idx_t [        1:0] lead_k_i,
+    input logic      [        1:0] lead_squash_i,
+    input line_t     [        1:0] lead_line_i,
+    input logic      [        1:0] lead_straddle_i,
+    input line_t     [        1:0] lead_line2_i,
+
+    input logic                 ended_i,
+    input logic                 killed_i,
+    input evl_t                 limit_i,
+    input logic                 emit_ok_i,
+
+    output logic                active_o,
+    output tag_t                slot_o,
+    output logic                finish_o,
+    output logic                dropped_o,
+    output logic                emit_valid_o,
+    output logic                emit_o,
+    output lsu_req_t            emit_req_o,
+    output logic [LineOffW-1:0] emit_first_o,
+    output logic [LineOffW-1:0] emit_last_o
+);
+
+  localparam int unsigned PosW = 13;
+  localparam int unsigned LnW = 7;
+  localparam int unsigned OffW = 11;
+  localparam int unsigned SpanW = 17;
+  localparam int unsigned SegBytesW = 7;
+  localparam int unsigned SkewW = 8;
+  localparam int unsigned WinW = 64;
+  localparam int unsigned ExpW = 128;
+
+  typedef logic [PosW-1:0] pos_t;
+  typedef logic [LnW-1:0] ln_t;
+  typedef logic signed [OffW-1:0] off_t;
+  typedef logic [SpanW-1:0] span_t;
+  typedef logic [SegBytesW-1:0] seg_bytes_t;
+  typedef logic signed [SkewW-1:0] skew_t;
+
+  typedef struct packed {
+    ln_t        start_ln;
+    ln_t        end_ln;
+    logic       empty;
+    off_t       x0;
+    elem_idx_t  seg0;
+    skew_t      skew0;
+    elem_idx_t  seg1;
+    skew_t      skew1;
+    span_t      lo;
+    span_t      hi;
+    seg_bytes_t seg_bytes;
+    seg_bytes_t step_segs;
+    seg_bytes_t step_skew;
+  } setup_t;
+
+  // segment bytes and the segment step of one line, by nf and eew
+  function automatic seg_bytes_t seg_bytes_of(logic [2:0] nf, logic [1:0] eew);
+    seg_bytes_of = seg_bytes_t'((int'(nf) + 1) << eew);
+  endfunction
+
+  function automatic seg_bytes_t step_segs_of(logic [2:0] nf, logic [1:0] eew);
+    int unsigned bytes;
+    int unsigned count;
+    bytes = (int'(nf) + 1) << eew;
+    count = 0;
+    for (int unsigned total = bytes; total <= LineBytes; total += bytes) begin
+      count++;
+    end
+    step_segs_of = seg_bytes_t'(count);
+  endfunction
+
+  function automatic seg_bytes_t step_skew_of(logic [2:0] nf, logic [1:0] eew);
+    int unsigned bytes;
+    int unsigned rest;
+    bytes = (int'(nf) + 1) << eew;
+    rest = LineBytes;
+    for (int unsigned pass = 0; pass < LineBytes; pass++) begin
+      if (rest >= bytes) begin
+        rest -= bytes;
+      end
+    end
+    step_skew_of = seg_bytes_t'(rest);
+  endfunction
+
+  // setup pipeline at allocation
+  logic                  setup1_valid_q;
+  tag_t                  setup1_slot_q;
+  span_t                 setup1_lo_q;
+  span_t                 setup1_hi_q;
+  logic                  setup2_valid_q;
+  tag_t                  setup2_slot_q;
+  setup_t                setup2_q;
+  setup_t [LsuSlots-1:0] setup_q;
+
+  instr_t                alloc_instr;
+  instr_t                setup1_instr;
+  pos_t                  setup1_first;
+  pos_t                  setup1_end;
+  off_t                  setup1_x0;
+  off_t                  setup1_x1;
+  elem_idx_t             setup1_seg0;
+  elem_idx_t             setup1_seg1;
+  setup_t                setup1_next;
+
+  setup_t                setup2_done;
+
+  // offset of the line start within its segment
+  always_comb begin
+    setup2_done = setup2_q;
+    setup2_done.skew0 = setup2_q.x0[OffW-1] ? skew_t'(setup2_q.x0) :
+        skew_t'(setup2_q.x0 - off_t'(setup2_q.seg0) * off_t'(setup2_q.seg_bytes));
+    setup2_done.skew1 = skew_t'((setup2_q.x0 + off_t'(LineBytes))
+        - off_t'(setup2_q.seg1) * off_t'(setup2_q.seg_bytes));
+  end
+
+  assign alloc_instr  = slot_instr_i[alloc_slot_i];
+  assign setup1_instr = slot_instr_i[setup1_slot_q];
+
+  always_comb begin
+    setup1_first = pos_t'(setup1_instr.base[PgOffW-1:0]) + pos_t'(setup1_lo_q);
+    setup1_end   = pos_t'(setup1_instr.base[PgOffW-1:0]) + pos_t'(setup1_hi_q) - pos_t'(1);
+    setup1_x0    = off_t'({setup1_first[PosW-1:LineOffW], {LineOffW{1'b0}}})
+                 - off_t'(setup1_instr.base[PgOffW-1:0]);
+    setup1_x1    = setup1_x0 + off_t'(LineBytes);
+    setup1_seg0  = '0;
+    if (!setup1_x0[OffW-1]) begin
+      setup1_seg0 = field_seg(elem_idx_t'(setup1_x0 >>> setup1_instr.eew), setup1_instr.nf);
+    end
+    setup1_seg1 = field_seg(elem_idx_t'(setup1_x1 >>> setup1_instr.eew), setup1_instr.nf);
+
+    setup1_next           = '0;
+    setup1_next.start_ln  = setup1_first[PosW-1:LineOffW];
+    setup1_next.end_ln    = setup1_end[PosW-1:LineOffW];
+    setup1_next.empty     = setup1_lo_q >= setup1_hi_q;
+    setup1_next.x0        = setup1_x0;
+    setup1_next.seg0      = setup1_seg0;
+    setup1_next.seg1      = setup1_seg1;
+    setup1_next.lo        = setup1_lo_q;
+    setup1_next.hi        = setup1_hi_q;
+    setup1_next.seg_bytes = seg_bytes_of(setup1_instr.nf, setup1_instr.eew);
+    setup1_next.step_segs = step_segs_of(setup1_instr.nf, setup1_instr.eew);
+    setup1_next.step_skew = step_skew_of(setup1_instr.nf, setup1_instr.eew);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup1_valid_q <= 1'b0;
+      setup1_slot_q  <= '0;
+      setup1_lo_q    <= '0;
+      setup1_hi_q    <= '0;
+      setup2_valid_q <= 1'b0;
+      setup2_slot_q  <= '0;
+      setup2_q       <= '0;
+      setup_q        <= '0;
+    end else begin
+      setup1_valid_q <= alloc_valid_i;
+      if (alloc_valid_i) begin
+        setup1_slot_q <= alloc_slot_i;
+        setup1_lo_q   <= span_t'(alloc_instr.vstart) * span_t'(seg_bytes_of(alloc_instr.nf,
+                                                                              alloc_instr.eew));
+        setup1_hi_q   <= span_t'(alloc_instr.evl) * span_t'(seg_bytes_of(alloc_instr.nf,
+                                                                            alloc_instr.eew));
+      end
+      setup2_valid_q <= setup1_valid_q;
+      if (setup1_valid_q) begin
+        setup2_slot_q <= setup1_slot_q;
+        setup2_q      <= setup1_next;
+      end
+      if (setup2_valid_q) begin
+        setup_q[setup2_slot_q] <= setup2_done;
+      end
+    end
+  end
+
+  // walk state
+  logic                        active_q;
+  tag_t                        slot_q;
+  ln_t                         ln_q;
+  ln_t                         end_ln_q;
+  off_t                        x0_q;
+  elem_idx_t                   seg_q;
+  skew_t                       skew_q;
+  logic                        first_q;
+  elem_idx_t                   seg1_q;
+  skew_t                       skew1_q;
+  span_t                       lo_q;
+  span_t                       hi_q;
+  seg_bytes_t                  seg_bytes_q;
+  seg_bytes_t                  step_segs_q;
+  seg_bytes_t                  step_skew_q;
+  logic       [           1:0] page_valid_q;
+  logic       [PpnW-1:0]       page_ppn_q   [2];
+  logic                        page1_seen_q;
+
+  instr_t                      instr;
+  assign instr = slot_instr_i[slot_q];
+
+  // byte enables of the current line
+  logic       [      WinW-1:0] window;
+  logic       [      ExpW-1:0] expanded;
+  logic       [ExpW+WinW-1:0] padded;
+  logic       [ LineBytes-1:0] be_mask;
+  logic       [     SkewW-1:0] shift;
+  logic                        misaligned;
+  logic       [ LineBytes-1:0] be_range;
+  logic       [ LineBytes-1:0] be;
+  span_t                       limit_bytes;
+  span_t                       hi_bytes;
+  logic signed [SpanW:0]       lo_rel;
+  logic signed [SpanW:0]       hi_rel;
+  logic                        page_sel;
+  logic                        straddle_wait;
+  logic                        beyond;
+  logic                        last_line;
+
+  always_comb begin
+    window = '1;
+    if (instr.masked) begin
+      window = WinW'(mask_i[slot_q] >> seg_q);
+    end
+  end
+
+  // each byte of a segment takes the mask bit of its segment
+  always_comb begin
+    expanded = '0;
+    for (int nf = 0; nf < 8; nf++) begin
+      for (int eew = 0; eew < 4; eew++) begin
+        if (instr.nf == 3'(nf) && instr.eew == 2'(eew)) begin
+          for (int t = 0; t < WinW; t++) begin
+            for (int b = 0; b < ((nf + 1) << eew); b++) begin
+              if (t * ((nf + 1) << eew) + b < ExpW) begin
+                expanded[t*((nf+1)<<eew)+b] = window[t];
+              end
+            end
+          end
+        end
+      end
+    end
+    padded  = {expanded, {WinW{1'b0}}};
+    shift   = SkewW'(skew_q + skew_t'(WinW));
+    be_mask = LineBytes'(padded >> shift);
+  end
+
+  always_comb begin
+    limit_bytes = span_t'(limit_i) << instr.eew;
+    hi_bytes    = (limit_bytes < hi_q) ? limit_bytes : hi_q;
+    lo_rel      = $signed({1'b0, lo_q}) - (SpanW + 1)'(x0_q);
+    hi_rel      = $signed({1'b0, hi_bytes}) - (SpanW + 1)'(x0_q);
+    for (int j = 0; j < LineBytes; j++) begin
+      be_range[j] = (lo_rel <= $signed((SpanW + 1)'(j))) && (hi_rel > $signed((SpanW + 1)'(j)));
+    end
+    be = be_mask & be_range;
+  end
+
+  assign page_sel = ln_q[LnW-1];
+  assign beyond = !active_q || (ln_q > end_ln_q) || (hi_rel <= 0);
+  assign last_line = (ln_q >= end_ln_q);
+
+  // the last line of the first page holds the first part of a field that straddles into the
+  // second one; it waits for that field's leader, or for the end of the instruction
+  assign misaligned = (instr.base[2:0] & ((3'd1 << instr.eew) - 3'd1)) != 3'd0;
+  assign straddle_wait = (ln_q == {1'b0, {(LnW - 1) {1'b1}}}) && be[LineBytes-1] && misaligned
+                       && !page1_seen_q && !ended_i;
+
+  logic be_zero;
+  logic can_emit;
+  logic step;
+  logic done;
+
+  assign be_zero      = (be == '0);
+  assign can_emit     = !be_zero && page_valid_q[page_sel] && !straddle_wait;
+  assign done         = active_q && (killed_i || beyond);
+  assign dropped_o    = active_q && !done && !be_zero && ended_i && !page_valid_q[page_sel];
+  assign emit_valid_o = active_q && !done && can_emit;
+  assign emit_o       = emit_valid_o && emit_ok_i;
+  assign step         = active_q && !done && (be_zero || emit_o || dropped_o);
+  assign finish_o     = done || (step && last_line);
+  assign active_o     = active_q;
+  assign slot_o       = slot_q;
+
+  // first and last enabled byte
+  always_comb begin
+    emit_first_o = '0;
+    emit_last_o  = '0;
+    for (int j = LineBytes - 1; j >= 0; j--) begin
+      if (be[j]) begin
+        emit_first_o = LineOffW'(j);
+      end
+    end
+    for (int j = 0; j < LineBytes; j++) begin
+      if (be[j]) begin
+        emit_last_o = LineOffW'(j);
+      end
+    end
+  end
+
+  always_comb begin
+    emit_req_o         = '0;
+    emit_req_o.slot    = slot_q;
+    emit_req_o.store   = instr.store;
+    emit_req_o.kind    = (instr.nf == 3'd0) ? ReqLine : ReqSeg;
+    emit_req_o.line    = {page_ppn_q[page_sel], ln_q[LnW-2:0]};
+    emit_req_o.be      = be;
+    emit_req_o.grp_off = grp_off_t'(x0_q);
+  end
+
+  // leaders
+  setup_t                      start_setup;
+  instr_t                      lead_instr;
+  logic      [           1:0] lead_page;
+  logic      [           1:0] lead_page_last;
+  pos_t      [           1:0] lead_pos;
+  pos_t      [           1:0] lead_pos_last;
+
+  assign start_setup = setup_q[lead_slot_i];
+  assign lead_instr  = slot_instr_i[lead_slot_i];
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      lead_pos[l] = pos_t'(lead_instr.base[PgOffW-1:0]) + (pos_t'(lead_k_i[l]) << lead_instr.eew);
+      lead_pos_last[l] = lead_pos[l] + (pos_t'(1) << lead_instr.eew) - pos_t'(1);
+      lead_page[l] = lead_pos[l][PosW-1];
+      lead_page_last[l] = lead_pos_last[l][PosW-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= 1'b0;
+      slot_q       <= '0;
+      ln_q         <= '0;
+      end_ln_q     <= '0;
+      x0_q         <= '0;
+      seg_q        <= '0;
+      skew_q       <= '0;
+      first_q      <= 1'b0;
+      seg1_q       <= '0;
+      skew1_q      <= '0;
+      lo_q         <= '0;
+      hi_q         <= '0;
+      seg_bytes_q  <= '0;
+      step_segs_q  <= '0;
+      step_skew_q  <= '0;
+      page_valid_q <= '0;
+      page_ppn_q   <= '{default: '0};
+      page1_seen_q <= 1'b0;
+    end else begin
+      if (finish_o) begin
+        active_q <= 1'b0;
+      end
+
+      // next line
+      if (step) begin
+        ln_q    <= ln_q + ln_t'(1);
+        x0_q    <= x0_q + off_t'(LineBytes);
+        first_q <= 1'b0;
+        if (first_q) begin
+          seg_q  <= seg1_q;
+          skew_q <= skew1_q;
+        end else if (skew_q + skew_t'(step_skew_q) >= skew_t'(seg_bytes_q)) begin
+          seg_q  <= seg_q + elem_idx_t'(step_segs_q) + elem_idx_t'(1);
+          skew_q <= skew_q + skew_t'(step_skew_q) - skew_t'(seg_bytes_q);
+        end else begin
+          seg_q  <= seg_q + elem_idx_t'(step_segs_q);
+          skew_q <= skew_q + skew_t'(step_skew_q);
+        end
+      end
+
+      if (start_i) begin
+        active_q     <= 1'b1;
+        slot_q       <= lead_slot_i;
+        ln_q         <= start_setup.start_ln;
+        end_ln_q     <= start_setup.empty ? '0 : start_setup.end_ln;
+        x0_q         <= start_setup.x0;
+        seg_q        <= start_setup.seg0;
+        skew_q       <= start_setup.skew0;
+        first_q      <= 1'b1;
+        seg1_q       <= start_setup.seg1;
+        skew1_q      <= start_setup.skew1;
+        lo_q         <= start_setup.lo;
+        hi_q         <= start_setup.empty ? '0 : start_setup.hi;
+        seg_bytes_q  <= start_setup.seg_bytes;
+        step_segs_q  <= start_setup.step_segs;
+        step_skew_q  <= start_setup.step_skew;
+        page_valid_q <= '0;
+        page1_seen_q <= 1'b0;
+      end
+
+      // a squashed leader only marks its pages as seen; the fault limit comes from the caller
+      if (lead_i) begin
+        for (int l = 0; l < 2; l++) begin
+          if (lead_valid_i[l]) begin
+            if (lead_page_last[l]) begin
+              page1_seen_q <= 1'b1;
+            end
+            if (!lead_squash_i[l]) begin
+              page_ppn_q[lead_page[l]]   <= lead_line_i[l][LineAddrW-1:LineOffW];
+              page_valid_q[lead_page[l]] <= 1'b1;
+              if (lead_straddle_i[l]) begin
+                page_ppn_q[1]   <= lead_line2_i[l][LineAddrW-1:LineOffW];
+                page_valid_q[1] <= 1'b1;
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // assertions
+`ifndef SYNTHESIS
+  a_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q || finish_o);
+  a_emit_has_page :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_o |-> page_valid_q[page_sel]);
+  a_no_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !dropped_o);
+  a_lead_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   lead_i && !start_i |-> active_q && lead_slot_i == slot_q);
+`endif
+
+endmodule
