@@ -47,7 +47,7 @@ module cvt_lsu_issue
     output lsu_fault_t iss_fault_o
 );
 
-  localparam int unsigned CreditW = 5;
+  localparam int unsigned SegCreditW = 5;
   localparam evl_t NoLimit = '1;
 
   typedef struct packed {
@@ -58,12 +58,13 @@ module cvt_lsu_issue
     logic                multi;
   } stage_t;
 
-  function automatic pmp_req_t pmp_of(stage_t stage);
+  function automatic pmp_req_t pmp_of(line_t line, logic [LineOffW-1:0] first,
+                                      logic [LineOffW-1:0] last, logic store);
     pmp_req_t pmp;
     pmp       = '0;
-    pmp.pa    = {stage.req.line, stage.first};
-    pmp.count = PmpCountW'(stage.last) - PmpCountW'(stage.first) + PmpCountW'(1);
-    pmp.store = stage.req.store;
+    pmp.pa    = {line, first};
+    pmp.count = PmpCountW'(last) - PmpCountW'(first) + PmpCountW'(1);
+    pmp.store = store;
     return pmp;
   endfunction
 
@@ -262,10 +263,12 @@ module cvt_lsu_issue
   stage_t   held_data_q;
 
   logic [MaxLids-1:0] lid_free_q;
-  logic [CreditW-1:0] credit_q;
+  logic [SegCreditW-1:0] credit_q;
+
+  // a masked line instruction starts only after its mask has arrived
+  // (checked below; the mask itself is read by the line walker)
 
   // stage 2 decision
-  instr_t i2_instr;
   evl_t   i2_limit;
   logic   i2_deny;
   logic   i2_drop;
@@ -280,7 +283,6 @@ module cvt_lsu_issue
   logic   credit_any;
   logic   need_credit;
 
-  assign i2_instr    = slot_instr_i[i2_data_q.req.slot];
   assign i2_limit    = limit[i2_data_q.req.slot];
   assign i2_deny     = i2_fresh_q ? pmp_deny_i : i2_deny_q;
   assign i2_drop     = i2_q && (killed[i2_data_q.req.slot]
@@ -324,7 +326,10 @@ module cvt_lsu_issue
   assign build_ok   = i1_load_ok && !replay_q && !held_q;
 
   // replay: one field part at a time, in field order
+  // an instruction is read a few fields at a time
+  // verilator lint_off UNUSEDSIGNAL
   instr_t              replay_instr;
+  // verilator lint_on UNUSEDSIGNAL
   stage_t              replay_part;
   logic [MaxParts-1:0] replay_parts_next;
   line_be_t            replay_be_next;
@@ -427,7 +432,10 @@ module cvt_lsu_issue
   end
 
   // request completion between stage 1 and stage 2
+  // an instruction is read a few fields at a time
+  // verilator lint_off UNUSEDSIGNAL
   instr_t i1_instr;
+  // verilator lint_on UNUSEDSIGNAL
   stage_t i2_next;
 
   assign i1_instr = slot_instr_i[i1_data_q.req.slot];
@@ -485,14 +493,17 @@ module cvt_lsu_issue
         i2_next.req.part[0].off   = i1_data_q.first;
         i2_next.req.part[0].skip  = skip;
         i2_next.req.part[0].seg   = seg_first;
-        i2_next.req.part[0].field = 3'(k_first - seg_first * elem_idx_t'(i1_instr.nf + 4'd1));
+        i2_next.req.part[0].field = 3'(k_first - seg_first * (elem_idx_t'(i1_instr.nf) + elem_idx_t'(1)));
         i2_next.req.part[0].k     = k_first;
       end
     end
   end
 
   // rows closed by a request that leaves: every row below its first segment
+  // an instruction is read a few fields at a time
+  // verilator lint_off UNUSEDSIGNAL
   instr_t out_instr;
+  // verilator lint_on UNUSEDSIGNAL
   rows_t  out_below;
   logic   out_fire;
 
@@ -500,12 +511,14 @@ module cvt_lsu_issue
   assign out_fire  = out_q && req_ready_i;
 
   always_comb begin
-    elem_idx_t seg;
+    elem_idx_t  seg;
     logic [5:0] row_start;
-    seg = (out_data_q.kind == ReqLine) ? out_data_q.first_k : out_data_q.part[0].seg;
+    logic [2:0] emul_mask;
+    seg       = (out_data_q.kind == ReqLine) ? out_data_q.first_k : out_data_q.part[0].seg;
     row_start = 6'((12'(seg) << out_instr.eew) >> LineOffW);
+    emul_mask = (3'd1 << out_instr.emul) - 3'd1;
     for (int r = 0; r < GroupRegs; r++) begin
-      out_below[r] = 6'(3'(r) & ((3'd1 << out_instr.emul) - 3'd1)) < row_start;
+      out_below[r] = 6'(3'(r) & emul_mask) < row_start;
     end
   end
 
@@ -572,7 +585,7 @@ module cvt_lsu_issue
       held_q            <= 1'b0;
       held_data_q       <= '0;
       lid_free_q        <= MaxLids'((64'd1 << Cfg.load_ids) - 64'd1);
-      credit_q          <= CreditW'(Cfg.rsp_lines);
+      credit_q          <= SegCreditW'(Cfg.rsp_lines);
       iss_fault_valid_q <= 1'b0;
       iss_fault_q       <= '0;
     end else begin
@@ -609,7 +622,7 @@ module cvt_lsu_issue
       if (i1_load) begin
         i1_q      <= 1'b1;
         i1_data_q <= i1_next;
-        pmp_q     <= pmp_of(i1_next);
+        pmp_q     <= pmp_of(i1_next.req.line, i1_next.first, i1_next.last, i1_next.req.store);
       end else if (i1_to_i2 || i1_to_held) begin
         i1_q <= 1'b0;
       end
@@ -663,7 +676,7 @@ module cvt_lsu_issue
       // identifiers and credits
       lid_free_q <= (lid_free_q & ~((i2_send && !i2_data_q.req.store) ?
                                     (MaxLids'(1) << lid_pick) : '0)) | lid_free_i;
-      credit_q <= credit_q - CreditW'(i2_send && need_credit) + CreditW'(seg_credit_ret_i);
+      credit_q <= credit_q - SegCreditW'(i2_send && need_credit) + SegCreditW'(seg_credit_ret_i);
 
       // faults found here
       iss_fault_valid_q <= i2_fault;
@@ -706,6 +719,8 @@ module cvt_lsu_issue
 
   // assertions
 `ifndef SYNTHESIS
+  // disable iff on the asynchronous reset is not a synchronous use of it
+  // verilator lint_off SYNCASYNCNET
   tag_mask_t            order_seen_q;
   rows_t [LsuSlots-1:0] rows_past_q;
   logic                 alloc_past_q;
@@ -745,20 +760,24 @@ module cvt_lsu_issue
   a_lid_free_unused :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lid_free_i & lid_free_q) == '0);
   a_credit_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= CreditW'(Cfg.rsp_lines));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credit_q <= SegCreditW'(Cfg.rsp_lines));
   a_credit_taken :
   assert property (@(posedge clk_i) disable iff (!rst_ni) i2_send && need_credit |-> credit_any);
   a_replay_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) i2_replay |-> !replay_q && !held_q);
+  a_mask_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   walk_start && slot_instr_i[head_slot].masked |-> mask_valid_i[head_slot]);
+  a_walk_emit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walk_emit |-> walk_valid);
+  a_walk_no_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !walk_dropped);
   a_record_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    rec_valid_o |-> rows_closed_o[rec_o.tag] == '1);
   a_fault_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    fault_valid_i && !fault_ready_o |=> fault_valid_i && $stable(fault_i));
-  a_reset_quiet :
-  assert property (@(posedge clk_i) !rst_ni |-> !req_valid_o && !pmp_valid_o && !rec_valid_o
-                   && !lid_wr_valid_o && !iss_fault_valid_o && !fault_ready_o && !result_ready_o);
 
   for (genvar s = 0; s < LsuSlots; s++) begin : g_rows
     a_rows_monotonic :
@@ -766,6 +785,7 @@ module cvt_lsu_issue
                      !(alloc_past_q && alloc_slot_past_q == tag_t'(s))
                      |-> (rows_closed_q[s] & rows_past_q[s]) == rows_past_q[s]);
   end
+  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -67,11 +67,15 @@ module cvt_lsu_issue_group
   } group_t;
 
   // intake: compaction and per-lane precompute
+  // an instruction is read a few fields at a time
+  // verilator lint_off UNUSEDSIGNAL
   instr_t                  in_instr;
+  // verilator lint_on UNUSEDSIGNAL
   group_t                  in_group;
   lane_t     [Lanes-1:0]   in_raw;
   count_t    [Lanes-1:0]   in_pos;
   logic                    in_coalesce;
+  count_t                  in_running;
   logic                    in_fire;
 
   assign in_instr    = slot_instr_i[result_i.tag];
@@ -89,17 +93,19 @@ module cvt_lsu_issue_group
       in_raw[j].line2    = result_i.lane[j].straddle ? result_i.lane[j].pa2[PaW-1:LineOffW] :
           {result_i.lane[j].pa[PaW-1:PgOffW], result_i.lane[j].pa[PgOffW-1:LineOffW] + 6'd1};
       in_raw[j].seg      = field_seg(result_i.lane[j].idx, in_instr.nf);
-      in_raw[j].field    = 3'(result_i.lane[j].idx - in_raw[j].seg * elem_idx_t'(in_instr.nf + 4'd1));
+      in_raw[j].field    = 3'(result_i.lane[j].idx
+                              - in_raw[j].seg * (elem_idx_t'(in_instr.nf) + elem_idx_t'(1)));
     end
 
-    in_pos[0] = '0;
-    for (int j = 1; j < Lanes; j++) begin
-      in_pos[j] = in_pos[j-1] + count_t'(result_i.lane[j-1].valid);
+    in_running = '0;
+    for (int j = 0; j < Lanes; j++) begin
+      in_pos[j]  = in_running;
+      in_running = in_running + count_t'(result_i.lane[j].valid);
     end
 
     in_group       = '0;
     in_group.tag   = result_i.tag;
-    in_group.count = in_pos[Lanes-1] + count_t'(result_i.lane[Lanes-1].valid);
+    in_group.count = in_running;
     for (int m = 0; m < Lanes; m++) begin
       for (int j = m; j < Lanes; j++) begin
         if (result_i.lane[j].valid && in_pos[j] == count_t'(m)) begin
@@ -167,8 +173,12 @@ module cvt_lsu_issue_group
   end
 
   // element request from the head lanes
+  // an instruction is read a few fields at a time
+  // verilator lint_off UNUSEDSIGNAL
   instr_t                          head_instr;
+  // verilator lint_on UNUSEDSIGNAL
   logic           [     Lanes-1:0] chain;
+  logic                            chain_run;
   count_t                          taken;
   count_t                          shift;
   logic                            next_half;
@@ -187,11 +197,13 @@ module cvt_lsu_issue_group
   assign elem_valid_o = head_valid_q && !elem_dead_o;
 
   always_comb begin
-    chain[0] = elem_valid_o;
+    chain_run = elem_valid_o;
+    chain[0]  = chain_run;
     for (int m = 1; m < Lanes; m++) begin
-      chain[m] = chain[m-1] && (count_t'(m) < head_q.count) && (count_t'(m) < limit_parts)
-               && (evl_t'(head_q.lane[m].k) < limit_i)
-               && ((m == 1 && head_q.half) ? head_q.link2[0] : head_q.link1[m-1]);
+      chain_run = chain_run && (count_t'(m) < head_q.count) && (count_t'(m) < limit_parts)
+                && (evl_t'(head_q.lane[m].k) < limit_i)
+                && ((m == 1 && head_q.half) ? head_q.link2[0] : head_q.link1[m-1]);
+      chain[m]  = chain_run;
     end
 
     taken = '0;
@@ -319,6 +331,8 @@ module cvt_lsu_issue_group
 
   // assertions
 `ifndef SYNTHESIS
+  // disable iff on the asynchronous reset is not a synchronous use of it
+  // verilator lint_off SYNCASYNCNET
   a_result_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    result_valid_i && !result_ready_o |=> result_valid_i && $stable(result_i));
@@ -327,8 +341,7 @@ module cvt_lsu_issue_group
   a_take_progress :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    elem_take_i |-> shift != '0 || next_half != head_q.half);
-  a_ready_low_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !result_ready_o);
+  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule

@@ -109,10 +109,13 @@ module cvt_lsu_issue_line
   setup_t                setup2_q;
   setup_t [LsuSlots-1:0] setup_q;
 
+  // an instruction is read a few fields at a time, and only the line of a position
+  // verilator lint_off UNUSEDSIGNAL
   instr_t                alloc_instr;
   instr_t                setup1_instr;
   pos_t                  setup1_first;
   pos_t                  setup1_end;
+  // verilator lint_on UNUSEDSIGNAL
   off_t                  setup1_x0;
   off_t                  setup1_x1;
   elem_idx_t             setup1_seg0;
@@ -209,7 +212,9 @@ module cvt_lsu_issue_line
   logic       [PpnW-1:0]       page_ppn_q   [2];
   logic                        page1_seen_q;
 
+  // verilator lint_off UNUSEDSIGNAL
   instr_t                      instr;
+  // verilator lint_on UNUSEDSIGNAL
   assign instr = slot_instr_i[slot_q];
 
   // byte enables of the current line
@@ -323,7 +328,9 @@ module cvt_lsu_issue_line
 
   // leaders
   setup_t                      start_setup;
+  // verilator lint_off UNUSEDSIGNAL
   instr_t                      lead_instr;
+  // verilator lint_on UNUSEDSIGNAL
   logic      [           1:0] lead_page;
   logic      [           1:0] lead_page_last;
   pos_t      [           1:0] lead_pos;
@@ -426,6 +433,8 @@ module cvt_lsu_issue_line
 
   // assertions
 `ifndef SYNTHESIS
+  // disable iff on the asynchronous reset is not a synchronous use of it
+  // verilator lint_off SYNCASYNCNET
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q || finish_o);
   a_emit_has_page :
@@ -435,6 +444,7 @@ module cvt_lsu_issue_line
   a_lead_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    lead_i && !start_i |-> active_q && lead_slot_i == slot_q);
+  // verilator lint_on SYNCASYNCNET
 `endif
 
 endmodule
