@@ -6,6 +6,3 @@ lint_off -rule UNUSEDPARAM -file "*/cvt_lsu_pkg.sv"
 
 // xlate_ppn takes a whole translation and reads only its PPN and page size
 lint_off -rule UNUSEDSIGNAL -file "*/cvt_pkg.sv" -match "*function variable*'x'*"
-// a unique case keeps its default so that every tool sees a full assignment;
-// the unique check still fires in simulation
--Wno-case-redundant-default
