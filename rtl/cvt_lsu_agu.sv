@@ -139,6 +139,13 @@ module cvt_lsu_agu
     endcase
   endfunction
 
+  // first field with a byte in the page after the one holding the run start
+  function automatic fields_t page_split(run_t run_start, run_t base_low, logic [1:0] eew);
+    run_t page_end;
+    page_end   = {~run_start[RunW-1], {PgOffW{1'b0}}};
+    page_split = fields_t'(run_t'(page_end - base_low) >> eew);
+  endfunction
+
   function automatic va_t stride_times(stride_mult_t mult, logic [3:0] count);
     case (count)
       4'd0: stride_times = '0;
@@ -221,6 +228,9 @@ module cvt_lsu_agu
   seg_vec_t  u_active;
   fields_t   u_start_k;
   va_t       u_stride;
+  fields_t   u_split_k;
+  logic      fast_load;
+  prep_t     fast_d;
 
   assign u_ins = slot_instr_i[setup_ptr_q];
   assign u_state = slot_i[setup_ptr_q];
@@ -256,7 +266,7 @@ module cvt_lsu_agu
       if (setup_fire) begin
         setup_ptr_q <= setup_ptr_q + 1'b1;
       end
-      if (setup_fire) begin
+      if (setup_fire && !fast_load) begin
         setup_valid_q <= 1'b1;
       end else if (setup_adv) begin
         setup_valid_q <= 1'b0;
@@ -280,8 +290,6 @@ module cvt_lsu_agu
   logic      ctx_finish;
   prep_t     ctx_in;
   instr_t    p_ins;
-  run_t      p_page_end;
-  run_t      p_distance;
   fields_t   p_split_k;
   elem_idx_t p_first;
 
@@ -292,9 +300,7 @@ module cvt_lsu_agu
 
     // The run is at most 512 bytes, so it touches at most two pages and the
     // distance from the base to the end of the first page fits in 13 bits.
-    p_page_end = {~setup_q.run_start[RunW-1], {PgOffW{1'b0}}};
-    p_distance = p_page_end - p_ins.base[RunW-1:0];
-    p_split_k = p_distance >> p_ins.eew;
+    p_split_k = page_split(setup_q.run_start, p_ins.base[RunW-1:0], p_ins.eew);
 
     prep_d = '0;
     prep_d.slot = setup_q.slot;
@@ -325,6 +331,23 @@ module cvt_lsu_agu
     if (prep_load) begin
       prep_q <= prep_d;
     end
+  end
+
+  // An unmasked instruction with vstart 0 starts at its base, so an idle sequencer
+  // takes it in the allocation cycle and skips both setup stages.
+  assign fast_load = setup_ready && !setup_valid_q && !prep_valid_q && ctx_free &&
+      !u_ins.masked && u_ins.vstart == '0;
+
+  always_comb begin
+    fast_d = '0;
+    fast_d.slot = setup_ptr_q;
+    fast_d.any = u_ins.evl != '0;
+    fast_d.fields = setup_d.fields;
+    u_split_k = page_split(u_ins.base[RunW-1:0], u_ins.base[RunW-1:0], u_ins.eew);
+    fast_d.split_valid = u_split_k < setup_d.fields;
+    fast_d.split_k = pos_t'(u_split_k);
+    fast_d.seg_addr = u_ins.base;
+    fast_d.mult = setup_d.mult;
   end
 
   // sequencer state of the current instruction
@@ -482,7 +505,8 @@ module cvt_lsu_agu
       (idx_i.slot == ctx_slot) && (pop_count_q < idx_regs);
   assign head_ready = !ctx_indexed || (head_ours && (idx_i.vreg == win_reg));
 
-  // lowest active field of the second page, searched while the first leader goes out
+  // Lowest active field of the second page, searched while the first leader goes out.
+  // Unmasked, it is the split field itself, which the fast path leaves the segment of unset.
   always_comb begin
     lead_active =
         seg_range(ctx_mask, ctx_ins_q.masked, pos_t'(ctx_q.split_seg), pos_t'(ctx_ins_q.evl));
@@ -491,8 +515,9 @@ module cvt_lsu_agu
   end
 
   always_comb begin
-    lead_valid = ctx_q.split_valid && lead_found_q && (ctx_q.split_k > ctx_q.first_k);
-    if (lead_seg_q == ctx_q.split_seg) begin
+    lead_valid = ctx_q.split_valid && (lead_found_q || !ctx_ins_q.masked) &&
+        (ctx_q.split_k > ctx_q.first_k);
+    if (!ctx_ins_q.masked || lead_seg_q == ctx_q.split_seg) begin
       lead_k = ctx_q.split_k;
     end else begin
       lead_k = pos_t'(times_fields(pos_t'(lead_seg_q), ctx_ins_q.nf));
@@ -580,10 +605,19 @@ module cvt_lsu_agu
   // An idle sequencer takes the instruction straight from the second setup stage to
   // save a cycle of latency. The prepared register only holds the next instruction.
   assign ctx_free = !ctx_valid_q || ctx_finish;
-  assign ctx_load = ctx_free && (prep_valid_q || setup_valid_q);
-  assign ctx_in = prep_valid_q ? prep_q : prep_d;
+  assign ctx_load = (ctx_free && (prep_valid_q || setup_valid_q)) || fast_load;
   assign prep_load = setup_valid_q && (prep_valid_q ? ctx_load : !ctx_free);
-  assign setup_adv = prep_load || (ctx_load && !prep_valid_q);
+  assign setup_adv = prep_load || (ctx_load && !prep_valid_q && setup_valid_q);
+
+  always_comb begin
+    if (prep_valid_q) begin
+      ctx_in = prep_q;
+    end else if (setup_valid_q) begin
+      ctx_in = prep_d;
+    end else begin
+      ctx_in = fast_d;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -637,51 +671,11 @@ module cvt_lsu_agu
     end
   end
 
-  // address adders
+  // window register
 
-  logic      a_valid_q;
-  window_t   a_q;
-  logic      a_adv;
-  logic      o_free;
-  elem_req_t o_d;
-
-  assign a_free = !a_valid_q || a_adv;
-  assign a_adv  = a_valid_q && o_free;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      a_valid_q <= 1'b0;
-    end else if (w_emit) begin
-      a_valid_q <= 1'b1;
-    end else if (a_adv) begin
-      a_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (w_emit) begin
-      a_q <= w_win;
-    end
-  end
-
-  always_comb begin
-    o_d = '0;
-    o_d.tag = a_q.slot;
-    o_d.store = a_q.store;
-    o_d.fof = a_q.fof;
-    o_d.size = a_q.size;
-    o_d.last = a_q.last;
-    for (int l = 0; l < Lanes; l++) begin
-      o_d.lane[l].active = a_q.lane[l].active;
-      o_d.lane[l].idx = a_q.lane[l].k;
-      o_d.lane[l].va = a_q.x + a_q.y[a_q.lane[l].seg] + va_t'(a_q.lane[l].off);
-    end
-  end
-
-  // wrap check and output
-
-  logic                  o_valid_q;
-  elem_req_t             o_q;
+  logic                  a_valid_q;
+  window_t               a_q;
+  elem_req_t             o_sum;
   lsu_slot_t             o_state;
   logic      [Lanes-1:0] o_wrap;
   logic      [Lanes-1:0] o_keep;
@@ -695,58 +689,75 @@ module cvt_lsu_agu
   elem_req_t             elem_q;
   elem_req_t             elem_d;
 
-  assign o_state   = slot_i[o_q.tag];
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q <= 1'b0;
+    end else if (w_emit) begin
+      a_valid_q <= 1'b1;
+    end else if (o_drop || o_load) begin
+      a_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_emit) begin
+      a_q <= w_win;
+    end
+  end
+
+  // address adders and wrap check
+
+  assign o_state   = slot_i[a_q.slot];
   assign elem_free = !elem_valid_q || elem_ready_i;
+  assign a_free    = !a_valid_q || o_drop || o_load;
+
+  always_comb begin
+    o_sum = '0;
+    o_sum.tag = a_q.slot;
+    o_sum.store = a_q.store;
+    o_sum.fof = a_q.fof;
+    o_sum.size = a_q.size;
+    o_sum.last = a_q.last;
+    for (int l = 0; l < Lanes; l++) begin
+      o_sum.lane[l].active = a_q.lane[l].active;
+      o_sum.lane[l].idx = a_q.lane[l].k;
+      o_sum.lane[l].va = a_q.x + a_q.y[a_q.lane[l].seg] + va_t'(a_q.lane[l].off);
+    end
+  end
 
   always_comb begin
     logic [WrapLowW:0] size_less;
     logic              seen;
-    size_less = (WrapLowW + 1)'((1 << o_q.size) - 1);
+    size_less = (WrapLowW + 1)'((1 << a_q.size) - 1);
     seen = 1'b0;
     for (int l = 0; l < Lanes; l++) begin
-      o_wrap[l] = o_q.lane[l].active && (&o_q.lane[l].va[VaW-1:WrapLowW]) &&
-          (({1'b0, o_q.lane[l].va[WrapLowW-1:0]} + size_less) > (WrapLowW + 1)'(7));
+      o_wrap[l] = a_q.lane[l].active && (&o_sum.lane[l].va[VaW-1:WrapLowW]) &&
+          (({1'b0, o_sum.lane[l].va[WrapLowW-1:0]} + size_less) > (WrapLowW + 1)'(7));
       seen = seen || o_wrap[l];
-      o_keep[l] = o_q.lane[l].active && !seen;
+      o_keep[l] = a_q.lane[l].active && !seen;
     end
     o_wrap_any  = |o_wrap;
     o_wrap_lane = lowest8(o_wrap);
   end
 
+  // output
+
   // A stopped slot keeps only its last beat, emptied, and only when it has offered one.
   always_comb begin
     logic stopped_here;
-    stopped_here = o_valid_q && !closed_q[o_q.tag] && o_state.stop;
-    o_end = stopped_here && o_q.last && offered_q[o_q.tag];
-    o_drop = o_valid_q && (closed_q[o_q.tag] || (stopped_here && !o_end));
-    o_load = o_valid_q && !o_drop && elem_free &&
-        (o_end || ((!o_q.store || o_state.committed) && (offered_q[o_q.tag] || !first_hold_i)));
+    stopped_here = a_valid_q && !closed_q[a_q.slot] && o_state.stop;
+    o_end = stopped_here && a_q.last && offered_q[a_q.slot];
+    o_drop = a_valid_q && (closed_q[a_q.slot] || (stopped_here && !o_end));
+    o_load = a_valid_q && !o_drop && elem_free &&
+        (o_end || ((!a_q.store || o_state.committed) && (offered_q[a_q.slot] || !first_hold_i)));
   end
 
-  assign o_free = !o_valid_q || o_drop || o_load;
-
   always_comb begin
-    elem_d = o_q;
+    elem_d = o_sum;
     for (int l = 0; l < Lanes; l++) begin
       elem_d.lane[l].active = o_keep[l] && !o_end;
     end
-    elem_d.last = o_q.last || o_wrap_any || o_end;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      o_valid_q <= 1'b0;
-    end else if (a_adv) begin
-      o_valid_q <= 1'b1;
-    end else if (o_drop || o_load) begin
-      o_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (a_adv) begin
-      o_q <= o_d;
-    end
+    elem_d.last = a_q.last || o_wrap_any || o_end;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -781,9 +792,9 @@ module cvt_lsu_agu
       beat_first_slot_q <= '0;
       fault_valid_q <= 1'b0;
     end else begin
-      beat_first_q <= o_load && !offered_q[o_q.tag];
+      beat_first_q <= o_load && !offered_q[a_q.slot];
       if (o_load) begin
-        beat_first_slot_q <= o_q.tag;
+        beat_first_slot_q <= a_q.slot;
       end
       fault_valid_q <= o_load && !o_end && o_wrap_any;
     end
@@ -791,12 +802,12 @@ module cvt_lsu_agu
 
   always_ff @(posedge clk_i) begin
     if (o_load) begin
-      fault_q.slot <= o_q.tag;
-      fault_q.k <= o_q.lane[o_wrap_lane].idx;
-      fault_q.cause <= o_q.store ? LsuCauseStoreMisaligned : LsuCauseLoadMisaligned;
+      fault_q.slot <= a_q.slot;
+      fault_q.k <= a_q.lane[o_wrap_lane].k;
+      fault_q.cause <= a_q.store ? LsuCauseStoreMisaligned : LsuCauseLoadMisaligned;
       fault_q.part2 <= 1'b0;
       fault_q.tval_valid <= 1'b1;
-      fault_q.tval <= o_q.lane[o_wrap_lane].va;
+      fault_q.tval <= o_sum.lane[o_wrap_lane].va;
     end
   end
 
@@ -827,13 +838,13 @@ module cvt_lsu_agu
           closed_q[s] <= 1'b0;
           done_q[s] <= 1'b0;
         end else begin
-          if (o_load && o_q.tag == tag_t'(s)) begin
+          if (o_load && a_q.slot == tag_t'(s)) begin
             offered_q[s] <= 1'b1;
             if (elem_d.last) begin
               closed_q[s] <= 1'b1;
             end
           end
-          if (o_drop && o_q.tag == tag_t'(s) && o_q.last && !closed_q[s]) begin
+          if (o_drop && a_q.slot == tag_t'(s) && a_q.last && !closed_q[s]) begin
             closed_q[s] <= 1'b1;
             done_q[s]   <= 1'b1;
           end
@@ -848,7 +859,7 @@ module cvt_lsu_agu
   always_comb begin
     for (int s = 0; s < LsuSlots; s++) begin
       agu_idle_o[s] = done_q[s] && !alloc_hit[s] && !(ctx_valid_q && ctx_slot == tag_t'(s)) &&
-          !(a_valid_q && a_q.slot == tag_t'(s)) && !(o_valid_q && o_q.tag == tag_t'(s));
+          !(a_valid_q && a_q.slot == tag_t'(s));
     end
   end
 

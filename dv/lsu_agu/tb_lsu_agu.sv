@@ -615,9 +615,9 @@ module tb_lsu_agu;
         end
         $display("  pending %0d fifo %0d fetch %0d", pending.size(), fifo.size(),
                  fetch_list.size());
-        $display("  setup %0d ptr %0d prep %0d ctx %0d slot %0d done %0d phase %0d a %0d o %0d",
+        $display("  setup %0d ptr %0d prep %0d ctx %0d slot %0d done %0d phase %0d window %0d",
                  dut.setup_valid_q, dut.setup_ptr_q, dut.prep_valid_q, dut.ctx_valid_q,
-                 dut.ctx_q.slot, dut.gen_done_q, dut.lead_phase_q, dut.a_valid_q, dut.o_valid_q);
+                 dut.ctx_q.slot, dut.gen_done_q, dut.lead_phase_q, dut.a_valid_q);
         $finish;
       end
     end
