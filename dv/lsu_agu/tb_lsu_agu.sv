@@ -5,6 +5,8 @@ module tb_lsu_agu;
   localparam int unsigned Slots = LsuSlots;
   localparam int unsigned FifoDepth = LsuDefaultCfg.index_regs;
   localparam int unsigned FetchLatency = 3;
+  localparam int unsigned IdleLatency = 3;
+  localparam int unsigned SetupLatency = 4;
   localparam int unsigned TimeoutCycles = 20000;
 
   logic                   clk_i;
@@ -171,6 +173,7 @@ module tb_lsu_agu;
   int     kill_pct;
   int     stop_pct;
   int     fetch_pct;
+  int     fetch_latency;
   bit     trace;
   bit     kill_req;
   int     kill_req_slot;
@@ -517,7 +520,7 @@ module tb_lsu_agu;
       if (fetch_list.size() > 0 && fifo.size() < FifoDepth && $urandom_range(99) < fetch_pct) begin
         fifo_entry_t entry;
         entry = fetch_list.pop_front();
-        entry.ready_at = cycle + FetchLatency;
+        entry.ready_at = cycle + fetch_latency;
         fifo.push_back(entry);
       end
       if (fifo.size() > 0 && fifo[0].ready_at <= cycle + 1) begin
@@ -953,21 +956,57 @@ module tb_lsu_agu;
              ));
       end
     end
-    // latency of an idle unit, from the allocation pulse to the first beat offered
+    // Latency of an idle unit from the allocation pulse to the first beat offered. The
+    // indexed case has its first index register at the head of the queue by the pulse.
     begin
       instr_c unit;
       instr_c strided;
-      unit = new_instr("latency_unit", FormUnit, 1'b0, 1, 3, 8, 64'h5000, 0);
+      instr_c indexed;
+      instr_c vstart;
+      instr_c masked;
+      int unit_cycles;
+      int strided_cycles;
+      int indexed_cycles;
+      int vstart_cycles;
+      int masked_cycles;
+      unit = new_instr("latency_unit", FormUnit, 1'b0, 1, 3, 8, 64'h5ff8, 0);
       submit(unit);
       drain();
       strided = new_instr("latency_strided", FormStrided, 1'b0, 1, 3, 8, 64'h5000, 64'd24);
       submit(strided);
       drain();
-      $display("latency: unit-stride %0d cycles, strided %0d cycles",
-               unit.first_cycle - unit.alloc_cycle, strided.first_cycle - strided.alloc_cycle);
-      if (unit.first_cycle - unit.alloc_cycle > 6 || strided.first_cycle - strided.alloc_cycle > 6)
-      begin
-        fail("first beat later than six cycles after allocation");
+      values.delete();
+      for (int i = 0; i < 8; i++) begin
+        values.push_back(64'(i) * 64'd40);
+      end
+      indexed = new_instr("latency_indexed", FormIdxOrd, 1'b0, 1, 3, 8, 64'h6000, 0);
+      set_index(indexed, 3, 0, values);
+      fetch_latency = 1;
+      submit(indexed);
+      drain();
+      fetch_latency = FetchLatency;
+      vstart = new_instr("latency_vstart", FormStrided, 1'b0, 1, 3, 8, 64'h5000, 64'd24);
+      vstart.ins.vstart = 3;
+      submit(vstart);
+      drain();
+      masked = new_instr("latency_masked", FormUnit, 1'b0, 1, 3, 8, 64'h5000, 0);
+      masked.ins.masked = 1'b1;
+      masked.mask = 512'hf6;
+      submit(masked);
+      drain();
+      unit_cycles = unit.first_cycle - unit.alloc_cycle - 1;
+      strided_cycles = strided.first_cycle - strided.alloc_cycle - 1;
+      indexed_cycles = indexed.first_cycle - indexed.alloc_cycle - 1;
+      vstart_cycles = vstart.first_cycle - vstart.alloc_cycle - 1;
+      masked_cycles = masked.first_cycle - masked.alloc_cycle - 1 - masked.mask_delay;
+      $display("latency: unit-stride %0d, strided %0d, indexed %0d cycles; vstart %0d, masked %0d after its mask",
+               unit_cycles, strided_cycles, indexed_cycles, vstart_cycles, masked_cycles);
+      if (unit_cycles > IdleLatency || strided_cycles > IdleLatency ||
+          indexed_cycles > IdleLatency) begin
+        fail($sformatf("first beat later than %0d cycles after allocation", IdleLatency));
+      end
+      if (vstart_cycles > SetupLatency || masked_cycles > SetupLatency) begin
+        fail($sformatf("first beat through setup later than %0d cycles", SetupLatency));
       end
     end
     $display("rate: strided %0d cycles, indexed %0d cycles for 64 fields, gap %0d",
@@ -1002,6 +1041,7 @@ module tb_lsu_agu;
     kill_pct = 0;
     stop_pct = 0;
     fetch_pct = 80;
+    fetch_latency = FetchLatency;
     kill_req = 1'b0;
     rst_ni = 1'b0;
     repeat (3) @(posedge clk_i);
