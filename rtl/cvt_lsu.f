@@ -3,6 +3,7 @@ rtl/cvt_lsu_pkg.sv
 rtl/cvt_lsu_databuf.sv
 rtl/cvt_lsu_queue.sv
 rtl/cvt_lsu_operand.sv
+rtl/cvt_lsu_agu_setup.sv
 rtl/cvt_lsu_agu.sv
 rtl/cvt_lsu_issue.sv
 rtl/cvt_lsu_store.sv

@@ -38,7 +38,6 @@ module cvt_lsu_agu
   localparam int unsigned MaxSegs = VlenBits;
   localparam int unsigned PosW = ElemIdxW + 1;
   localparam int unsigned FieldsW = PosW + 3;
-  localparam int unsigned RunW = PgOffW + 1;
   localparam int unsigned FieldOffW = 6;
   localparam int unsigned ChunkBits = 64;
   localparam int unsigned Chunks = MaxSegs / ChunkBits;
@@ -49,41 +48,23 @@ module cvt_lsu_agu
 
   typedef logic [PosW-1:0] pos_t;
   typedef logic [FieldsW-1:0] fields_t;
-  typedef logic [RunW-1:0] run_t;
-  typedef logic [MaxSegs-1:0] seg_vec_t;
   typedef logic [SegPosW-1:0] seg_pos_t;
   typedef logic [IdxCountW-1:0] idx_count_t;
 
-  typedef struct packed {
-    va_t x1;
-    va_t x3;
-    va_t x5;
-    va_t x7;
-  } stride_mult_t;
+  // odd multiples 1, 3, 5 and 7 of the stride, lowest first
+  typedef va_t [3:0] stride_odd_t;
 
-  // first setup stage
+  // constants of the instruction in the sequencer
   typedef struct packed {
-    tag_t         slot;
-    logic         any;
-    elem_idx_t    first_seg;
-    run_t         run_start;
-    fields_t      fields;
-    stride_mult_t mult;
-  } setup_t;
-
-  // prepared instruction
-  typedef struct packed {
-    tag_t         slot;
-    logic         any;
-    elem_idx_t    first_seg;
-    pos_t         first_k;
-    logic         split_valid;
-    pos_t         split_k;
-    elem_idx_t    split_seg;
-    fields_t      fields;
-    va_t          seg_addr;
-    stride_mult_t mult;
-  } prep_t;
+    tag_t        slot;
+    logic        any;
+    logic        lead_valid;
+    logic        lead_at_split;
+    elem_idx_t   lead_seg;
+    pos_t        split_k;
+    fields_t     fields;
+    stride_odd_t stride_odd;
+  } ctx_t;
 
   // window between the sequencer and the address adders
   typedef struct packed {
@@ -106,103 +87,23 @@ module cvt_lsu_agu
 
   // helpers
 
-  function automatic fields_t times_fields(pos_t count, logic [2:0] nf);
-    logic [3:0] fields;
-    fields = 4'(nf) + 4'd1;
-    times_fields = '0;
-    for (int b = 0; b < 4; b++) begin
-      if (fields[b]) begin
-        times_fields = times_fields + (fields_t'(count) << b);
-      end
-    end
-  endfunction
-
-  // Division by 3, 5, 6 and 7 as shift-adds of the reciprocals 1366, 820, 683 and
-  // 586 over 4096, which are exact for every field index below 512.
-  function automatic elem_idx_t seg_of_field(elem_idx_t k, logic [2:0] nf);
-    logic [ElemIdxW+RecipW-1:0] wide;
-    logic [ElemIdxW+RecipW-1:0] scaled;
-    wide = (ElemIdxW + RecipW)'(k);
-    case (nf)
-      3'd2:
-      scaled = (wide << 10) + (wide << 8) + (wide << 6) + (wide << 4) + (wide << 2) + (wide << 1);
-      3'd4: scaled = (wide << 9) + (wide << 8) + (wide << 5) + (wide << 4) + (wide << 2);
-      3'd5: scaled = (wide << 9) + (wide << 7) + (wide << 5) + (wide << 3) + (wide << 1) + wide;
-      default: scaled = (wide << 9) + (wide << 6) + (wide << 3) + (wide << 1);
-    endcase
-    case (nf)
-      3'd0: seg_of_field = k;
-      3'd1: seg_of_field = k >> 1;
-      3'd3: seg_of_field = k >> 2;
-      3'd7: seg_of_field = k >> 3;
-      default: seg_of_field = elem_idx_t'(scaled >> RecipShift);
-    endcase
-  endfunction
-
-  // first field with a byte in the page after the one holding the run start
-  function automatic fields_t page_split(run_t run_start, run_t base_low, logic [1:0] eew);
-    run_t page_end;
-    page_end   = {~run_start[RunW-1], {PgOffW{1'b0}}};
-    page_split = fields_t'(run_t'(page_end - base_low) >> eew);
-  endfunction
-
-  function automatic va_t stride_times(stride_mult_t mult, logic [3:0] count);
+  function automatic va_t stride_times(stride_odd_t odd, logic [3:0] count);
     case (count)
       4'd0: stride_times = '0;
-      4'd1: stride_times = mult.x1;
-      4'd2: stride_times = mult.x1 << 1;
-      4'd3: stride_times = mult.x3;
-      4'd4: stride_times = mult.x1 << 2;
-      4'd5: stride_times = mult.x5;
-      4'd6: stride_times = mult.x3 << 1;
-      4'd7: stride_times = mult.x7;
-      default: stride_times = mult.x1 << 3;
+      4'd1: stride_times = odd[0];
+      4'd2: stride_times = odd[0] << 1;
+      4'd3: stride_times = odd[1];
+      4'd4: stride_times = odd[0] << 2;
+      4'd5: stride_times = odd[2];
+      4'd6: stride_times = odd[1] << 1;
+      4'd7: stride_times = odd[3];
+      default: stride_times = odd[0] << 3;
     endcase
-  endfunction
-
-  function automatic logic [LaneW-1:0] lowest8(logic [Lanes-1:0] bits);
-    lowest8 = '0;
-    for (int b = Lanes - 1; b >= 0; b--) begin
-      if (bits[b]) begin
-        lowest8 = LaneW'(b);
-      end
-    end
-  endfunction
-
-  // lowest set bit of a 512-bit vector as a three-level tree of 8-bit encoders
-  function automatic elem_idx_t lowest512(seg_vec_t bits);
-    logic [Chunks*Lanes-1:0] group_any;
-    logic [       LaneW-1:0] group_low [Chunks*Lanes];
-    logic [      Chunks-1:0] super_any;
-    logic [       LaneW-1:0] super_low [      Chunks];
-    logic [       LaneW-1:0] top;
-    logic [       LaneW-1:0] mid;
-    for (int g = 0; g < Chunks * Lanes; g++) begin
-      group_any[g] = |bits[g*Lanes+:Lanes];
-      group_low[g] = lowest8(bits[g*Lanes+:Lanes]);
-    end
-    for (int h = 0; h < Chunks; h++) begin
-      super_any[h] = |group_any[h*Lanes+:Lanes];
-      super_low[h] = lowest8(group_any[h*Lanes+:Lanes]);
-    end
-    top = lowest8(super_any);
-    mid = super_low[top];
-    lowest512 = {top, mid, group_low[{top, mid}]};
-  endfunction
-
-  // active segments in [low, high), all of them when unmasked
-  function automatic seg_vec_t seg_range(vreg_t mask, logic masked, pos_t low, pos_t high);
-    seg_vec_t from_low;
-    seg_vec_t below_high;
-    from_low   = '1 << low;
-    below_high = ~('1 << high);
-    seg_range  = from_low & below_high & (masked ? mask : '1);
   endfunction
 
   // slot bookkeeping
 
   logic [LsuSlots-1:0] alloc_hit;
-  logic [LsuSlots-1:0] setup_seen_q;
   logic [LsuSlots-1:0] offered_q;
   logic [LsuSlots-1:0] closed_q;
   logic [LsuSlots-1:0] done_q;
@@ -213,152 +114,57 @@ module cvt_lsu_agu
     end
   end
 
-  // setup stage one: first active segment, run start, stride multiples
+  // setup stages
 
-  tag_t      setup_ptr_q;
-  logic      setup_valid_q;
-  setup_t    setup_q;
-  setup_t    setup_d;
-  logic      setup_ready;
-  logic      setup_fire;
-  logic      prep_load;
-  logic      setup_adv;
-  instr_t    u_ins;
-  lsu_slot_t u_state;
-  seg_vec_t  u_active;
-  fields_t   u_start_k;
-  va_t       u_stride;
-  fields_t   u_split_k;
-  logic      fast_load;
-  prep_t     fast_d;
+  logic        next_valid;
+  tag_t        next_slot;
+  logic        next_any;
+  elem_idx_t   next_first_seg;
+  pos_t        next_first_k;
+  logic        next_lead_valid;
+  logic        next_lead_at_split;
+  elem_idx_t   next_lead_seg;
+  pos_t        next_split_k;
+  fields_t     next_fields;
+  va_t         next_seg_addr;
+  stride_odd_t next_stride_odd;
+  logic        ctx_free;
+  logic        ctx_finish;
+  logic        ctx_load;
 
-  assign u_ins = slot_instr_i[setup_ptr_q];
-  assign u_state = slot_i[setup_ptr_q];
-
-  // a killed slot may never get its mask, so it does not wait for it
-  assign setup_ready = u_state.valid && !(setup_seen_q[setup_ptr_q] && !alloc_hit[setup_ptr_q]) &&
-      (!u_ins.masked || mask_valid_i[setup_ptr_q] || u_state.stop);
-  assign setup_fire = setup_ready && (!setup_valid_q || setup_adv);
-
-  always_comb begin
-    u_active =
-        seg_range(mask_i[setup_ptr_q], u_ins.masked, pos_t'(u_ins.vstart), pos_t'(u_ins.evl));
-    u_start_k = times_fields(pos_t'(u_ins.vstart), u_ins.nf);
-    u_stride = u_ins.stride;
-
-    setup_d = '0;
-    setup_d.slot = setup_ptr_q;
-    setup_d.any = |u_active;
-    setup_d.first_seg = lowest512(u_active);
-    setup_d.run_start = u_ins.base[RunW-1:0] + (run_t'(u_start_k) << u_ins.eew);
-    setup_d.fields = times_fields(pos_t'(u_ins.evl), u_ins.nf);
-    setup_d.mult.x1 = u_stride;
-    setup_d.mult.x3 = u_stride + (u_stride << 1);
-    setup_d.mult.x5 = u_stride + (u_stride << 2);
-    setup_d.mult.x7 = (u_stride << 3) - u_stride;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      setup_ptr_q   <= '0;
-      setup_valid_q <= 1'b0;
-    end else begin
-      if (setup_fire) begin
-        setup_ptr_q <= setup_ptr_q + 1'b1;
-      end
-      if (setup_fire && !fast_load) begin
-        setup_valid_q <= 1'b1;
-      end else if (setup_adv) begin
-        setup_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (setup_fire) begin
-      setup_q <= setup_d;
-    end
-  end
-
-  // setup stage two: first field, page-crossing field, first segment address
-
-  logic      prep_valid_q;
-  prep_t     prep_q;
-  prep_t     prep_d;
-  logic      ctx_load;
-  logic      ctx_free;
-  logic      ctx_finish;
-  prep_t     ctx_in;
-  instr_t    p_ins;
-  fields_t   p_split_k;
-  elem_idx_t p_first;
-
-  assign p_ins = slot_instr_i[setup_q.slot];
-
-  always_comb begin
-    p_first = setup_q.first_seg;
-
-    // The run is at most 512 bytes, so it touches at most two pages and the
-    // distance from the base to the end of the first page fits in 13 bits.
-    p_split_k = page_split(setup_q.run_start, p_ins.base[RunW-1:0], p_ins.eew);
-
-    prep_d = '0;
-    prep_d.slot = setup_q.slot;
-    prep_d.any = setup_q.any;
-    prep_d.first_seg = p_first;
-    prep_d.first_k = pos_t'(times_fields(pos_t'(p_first), p_ins.nf));
-    prep_d.split_valid = p_split_k < setup_q.fields;
-    prep_d.split_k = pos_t'(p_split_k);
-    prep_d.split_seg = seg_of_field(elem_idx_t'(p_split_k), p_ins.nf);
-    prep_d.fields = setup_q.fields;
-    prep_d.seg_addr = p_ins.base + stride_times(setup_q.mult, {1'b0, p_first[2:0]}) +
-        (stride_times(setup_q.mult, {1'b0, p_first[5:3]}) << 3) +
-        (stride_times(setup_q.mult, {1'b0, p_first[8:6]}) << 6);
-    prep_d.mult = setup_q.mult;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prep_valid_q <= 1'b0;
-    end else if (prep_load) begin
-      prep_valid_q <= 1'b1;
-    end else if (ctx_load) begin
-      prep_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (prep_load) begin
-      prep_q <= prep_d;
-    end
-  end
-
-  // An unmasked instruction with vstart 0 starts at its base, so an idle sequencer
-  // takes it in the allocation cycle and skips both setup stages.
-  assign fast_load = setup_ready && !setup_valid_q && !prep_valid_q && ctx_free &&
-      !u_ins.masked && u_ins.vstart == '0;
-
-  always_comb begin
-    fast_d = '0;
-    fast_d.slot = setup_ptr_q;
-    fast_d.any = u_ins.evl != '0;
-    fast_d.fields = setup_d.fields;
-    u_split_k = page_split(u_ins.base[RunW-1:0], u_ins.base[RunW-1:0], u_ins.eew);
-    fast_d.split_valid = u_split_k < setup_d.fields;
-    fast_d.split_k = pos_t'(u_split_k);
-    fast_d.seg_addr = u_ins.base;
-    fast_d.mult = setup_d.mult;
-  end
+  cvt_lsu_agu_setup #(
+      .instr_t(instr_t)
+  ) u_setup (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .alloc_valid_i       (alloc_valid_i),
+      .alloc_slot_i        (alloc_slot_i),
+      .slot_i              (slot_i),
+      .slot_instr_i        (slot_instr_i),
+      .mask_i              (mask_i),
+      .mask_valid_i        (mask_valid_i),
+      .seq_free_i          (ctx_free),
+      .next_valid_o        (next_valid),
+      .next_slot_o         (next_slot),
+      .next_any_o          (next_any),
+      .next_first_seg_o    (next_first_seg),
+      .next_first_k_o      (next_first_k),
+      .next_lead_valid_o   (next_lead_valid),
+      .next_lead_at_split_o(next_lead_at_split),
+      .next_lead_seg_o     (next_lead_seg),
+      .next_split_k_o      (next_split_k),
+      .next_fields_o       (next_fields),
+      .next_seg_addr_o     (next_seg_addr),
+      .next_stride_odd_o   (next_stride_odd)
+  );
 
   // sequencer state of the current instruction
 
   logic             ctx_valid_q;
-  prep_t            ctx_q;
+  ctx_t             ctx_q;
   instr_t           ctx_ins_q;
   logic             gen_done_q;
   logic             lead_phase_q;
-  elem_idx_t        lead_seg_q;
-  logic             lead_found_q;
   idx_count_t       pop_count_q;
   pos_t             win_seg_q;
   logic       [2:0] win_field_q;
@@ -490,13 +296,9 @@ module cvt_lsu_agu
   logic                    w_emit;
   logic                    w_step;
   logic                    w_gen_end;
-  logic                    w_lead_search;
+  logic                    w_lead_next;
   window_t                 w_win;
-  seg_vec_t                lead_active;
-  elem_idx_t               lead_seg;
-  logic                    lead_found;
   pos_t                    lead_k;
-  logic                    lead_valid;
   logic       [PgOffW-1:0] lead_off;
   idx_count_t              idx_regs;
 
@@ -505,31 +307,21 @@ module cvt_lsu_agu
       (idx_i.slot == ctx_slot) && (pop_count_q < idx_regs);
   assign head_ready = !ctx_indexed || (head_ours && (idx_i.vreg == win_reg));
 
-  // Lowest active field of the second page, searched while the first leader goes out.
-  // Unmasked, it is the split field itself, which the fast path leaves the segment of unset.
+  // the first leader of a unit-stride run, then the second page's
   always_comb begin
-    lead_active =
-        seg_range(ctx_mask, ctx_ins_q.masked, pos_t'(ctx_q.split_seg), pos_t'(ctx_ins_q.evl));
-    lead_seg = lowest512(lead_active);
-    lead_found = |lead_active;
-  end
-
-  always_comb begin
-    lead_valid = ctx_q.split_valid && (lead_found_q || !ctx_ins_q.masked) &&
-        (ctx_q.split_k > ctx_q.first_k);
-    if (!ctx_ins_q.masked || lead_seg_q == ctx_q.split_seg) begin
+    if (ctx_q.lead_at_split) begin
       lead_k = ctx_q.split_k;
     end else begin
-      lead_k = pos_t'(times_fields(pos_t'(lead_seg_q), ctx_ins_q.nf));
+      lead_k = pos_t'(ctx_q.lead_seg) * (pos_t'(ctx_ins_q.nf) + 1'b1);
     end
-    lead_off = PgOffW'(lead_phase_q ? lead_k : ctx_q.first_k) << ctx_ins_q.eew;
+    lead_off = PgOffW'(lead_phase_q ? lead_k : win_k_q) << ctx_ins_q.eew;
   end
 
   always_comb begin
     w_emit = 1'b0;
     w_step = 1'b0;
     w_gen_end = 1'b0;
-    w_lead_search = 1'b0;
+    w_lead_next = 1'b0;
 
     w_win = '0;
     w_win.slot = ctx_slot;
@@ -547,13 +339,13 @@ module cvt_lsu_agu
         w_emit = a_free;
         w_gen_end = a_free;
       end else if (ctx_unit) begin
-        w_win.lane[0].active = lead_phase_q ? lead_valid : 1'b1;
-        w_win.lane[0].k = elem_idx_t'(lead_phase_q ? lead_k : ctx_q.first_k);
+        w_win.lane[0].active = lead_phase_q ? ctx_q.lead_valid : 1'b1;
+        w_win.lane[0].k = elem_idx_t'(lead_phase_q ? lead_k : win_k_q);
         w_win.y[0] = va_t'(lead_off);
         w_win.last = lead_phase_q;
         w_emit = a_free;
         w_gen_end = a_free && lead_phase_q;
-        w_lead_search = a_free && !lead_phase_q;
+        w_lead_next = a_free && !lead_phase_q;
       end else if (head_ready) begin
         for (int l = 0; l < Lanes; l++) begin
           w_win.lane[l].active = lane_active[l];
@@ -566,7 +358,7 @@ module cvt_lsu_agu
         end else begin
           w_win.x = win_addr_q;
           for (int j = 0; j < Lanes; j++) begin
-            w_win.y[j] = stride_times(ctx_q.mult, 4'(j));
+            w_win.y[j] = stride_times(ctx_q.stride_odd, 4'(j));
           end
         end
         w_win.last = win_last;
@@ -602,22 +394,8 @@ module cvt_lsu_agu
     ctx_finish = ctx_valid_q && gen_done_now && drain_done;
   end
 
-  // An idle sequencer takes the instruction straight from the second setup stage to
-  // save a cycle of latency. The prepared register only holds the next instruction.
   assign ctx_free = !ctx_valid_q || ctx_finish;
-  assign ctx_load = (ctx_free && (prep_valid_q || setup_valid_q)) || fast_load;
-  assign prep_load = setup_valid_q && (prep_valid_q ? ctx_load : !ctx_free);
-  assign setup_adv = prep_load || (ctx_load && !prep_valid_q && setup_valid_q);
-
-  always_comb begin
-    if (prep_valid_q) begin
-      ctx_in = prep_q;
-    end else if (setup_valid_q) begin
-      ctx_in = prep_d;
-    end else begin
-      ctx_in = fast_d;
-    end
-  end
+  assign ctx_load = ctx_free && next_valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -633,9 +411,9 @@ module cvt_lsu_agu
       gen_done_q <= 1'b0;
       lead_phase_q <= 1'b0;
       pop_count_q <= '0;
-      win_seg_q <= pos_t'(ctx_in.first_seg);
+      win_seg_q <= pos_t'(next_first_seg);
       win_field_q <= '0;
-      win_k_q <= ctx_in.first_k;
+      win_k_q <= next_first_k;
     end else begin
       if (ctx_finish) begin
         ctx_valid_q <= 1'b0;
@@ -643,7 +421,7 @@ module cvt_lsu_agu
       if (w_gen_end) begin
         gen_done_q <= 1'b1;
       end
-      if (w_lead_search) begin
+      if (w_lead_next) begin
         lead_phase_q <= 1'b1;
       end
       if (idx_pop_o) begin
@@ -659,15 +437,18 @@ module cvt_lsu_agu
 
   always_ff @(posedge clk_i) begin
     if (ctx_load) begin
-      ctx_q <= ctx_in;
-      ctx_ins_q <= slot_instr_i[ctx_in.slot];
-      win_addr_q <= ctx_in.seg_addr;
+      ctx_q.slot <= next_slot;
+      ctx_q.any <= next_any;
+      ctx_q.lead_valid <= next_lead_valid;
+      ctx_q.lead_at_split <= next_lead_at_split;
+      ctx_q.lead_seg <= next_lead_seg;
+      ctx_q.split_k <= next_split_k;
+      ctx_q.fields <= next_fields;
+      ctx_q.stride_odd <= next_stride_odd;
+      ctx_ins_q <= slot_instr_i[next_slot];
+      win_addr_q <= next_seg_addr;
     end else if (w_step) begin
-      win_addr_q <= win_addr_q + stride_times(ctx_q.mult, 4'(win_step_segs));
-    end
-    if (w_lead_search) begin
-      lead_seg_q   <= lead_seg;
-      lead_found_q <= lead_found;
+      win_addr_q <= win_addr_q + stride_times(ctx_q.stride_odd, 4'(win_step_segs));
     end
   end
 
@@ -730,14 +511,17 @@ module cvt_lsu_agu
     logic              seen;
     size_less = (WrapLowW + 1)'((1 << a_q.size) - 1);
     seen = 1'b0;
+    o_wrap_lane = '0;
     for (int l = 0; l < Lanes; l++) begin
       o_wrap[l] = a_q.lane[l].active && (&o_sum.lane[l].va[VaW-1:WrapLowW]) &&
           (({1'b0, o_sum.lane[l].va[WrapLowW-1:0]} + size_less) > (WrapLowW + 1)'(7));
+      if (o_wrap[l] && !seen) begin
+        o_wrap_lane = LaneW'(l);
+      end
       seen = seen || o_wrap[l];
       o_keep[l] = a_q.lane[l].active && !seen;
     end
-    o_wrap_any  = |o_wrap;
-    o_wrap_lane = lowest8(o_wrap);
+    o_wrap_any = |o_wrap;
   end
 
   // output
@@ -820,19 +604,11 @@ module cvt_lsu_agu
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      setup_seen_q <= '0;
       offered_q <= '0;
       closed_q <= '0;
       done_q <= '1;
     end else begin
       for (int s = 0; s < LsuSlots; s++) begin
-        // setup can take a slot in its allocation cycle
-        if (setup_fire && setup_ptr_q == tag_t'(s)) begin
-          setup_seen_q[s] <= 1'b1;
-        end else if (alloc_hit[s]) begin
-          setup_seen_q[s] <= 1'b0;
-        end
-
         if (alloc_hit[s]) begin
           offered_q[s] <= 1'b0;
           closed_q[s] <= 1'b0;
@@ -865,20 +641,16 @@ module cvt_lsu_agu
 
   // unused fields
   logic unused_bits;
-  assign unused_bits = ^{u_ins.form, u_ins.store, u_ins.fof, u_ins.idx_eew, u_ins.emul,
-      u_ins.idx_emul, u_state.committed, u_state.killed, u_state.fault, u_state.fault_k,
-      p_ins.form, p_ins.store, p_ins.fof, p_ins.idx_eew, p_ins.emul, p_ins.idx_emul,
-      p_ins.masked, p_ins.evl, p_ins.vstart, p_ins.base[VaW-1:RunW], p_ins.stride,
-      ctx_q.first_seg, ctx_q.seg_addr, ctx_ins_q.emul, ctx_ins_q.vstart, ctx_ins_q.stride,
-      ctx_state.valid, ctx_state.committed, ctx_state.fault, ctx_state.fault_k,
-      o_state.valid, o_state.killed, o_state.fault, o_state.fault_k};
+  assign unused_bits = ^{ctx_ins_q.emul, ctx_ins_q.evl, ctx_ins_q.vstart, ctx_ins_q.stride,
+      ctx_state.valid, ctx_state.committed, ctx_state.fault, ctx_state.fault_k, o_state.valid,
+      o_state.killed, o_state.fault, o_state.fault_k};
 
   // build checks
   if (Cfg.index_regs < 1) begin : g_index_regs_check
     $error("the address generator needs at least one index register ahead");
   end
   if (Lanes != 8 || MaxSegs != 512) begin : g_shape_check
-    $error("the window and segment search are built for eight lanes and 512 segments");
+    $error("the window and mask chunks are built for eight lanes and 512 segments");
   end
 
 `ifndef SYNTHESIS
@@ -1008,11 +780,6 @@ module cvt_lsu_agu
   window_in_range_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     w_step |-> fields_t'(win_k_q) < ctx_q.fields);
-
-  // sizes the plan rules out
-  instr_legal_a :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    setup_adv |-> setup_q.fields <= fields_t'(MaxSegs));
 
 `endif
 

@@ -619,8 +619,8 @@ module tb_lsu_agu;
         $display("  pending %0d fifo %0d fetch %0d", pending.size(), fifo.size(),
                  fetch_list.size());
         $display("  setup %0d ptr %0d prep %0d ctx %0d slot %0d done %0d phase %0d window %0d",
-                 dut.setup_valid_q, dut.setup_ptr_q, dut.prep_valid_q, dut.ctx_valid_q,
-                 dut.ctx_q.slot, dut.gen_done_q, dut.lead_phase_q, dut.a_valid_q);
+                 dut.u_setup.setup_valid_q, dut.u_setup.setup_ptr_q, dut.u_setup.prep_valid_q,
+                 dut.ctx_valid_q, dut.ctx_q.slot, dut.gen_done_q, dut.lead_phase_q, dut.a_valid_q);
         $finish;
       end
     end
@@ -957,7 +957,8 @@ module tb_lsu_agu;
       end
     end
     // Latency of an idle unit from the allocation pulse to the first beat offered. The
-    // indexed case has its first index register at the head of the queue by the pulse.
+    // indexed case has its first index register at the head of the queue by the pulse,
+    // and the masked case counts from the cycle its mask arrives.
     begin
       instr_c unit;
       instr_c strided;
@@ -999,7 +1000,7 @@ module tb_lsu_agu;
       indexed_cycles = indexed.first_cycle - indexed.alloc_cycle - 1;
       vstart_cycles = vstart.first_cycle - vstart.alloc_cycle - 1;
       masked_cycles = masked.first_cycle - masked.alloc_cycle - 1 - masked.mask_delay;
-      $display("latency: unit-stride %0d, strided %0d, indexed %0d cycles; vstart %0d, masked %0d after its mask",
+      $display("latency: unit-stride %0d, strided %0d, indexed %0d, vstart %0d, masked %0d",
                unit_cycles, strided_cycles, indexed_cycles, vstart_cycles, masked_cycles);
       if (unit_cycles > IdleLatency || strided_cycles > IdleLatency ||
           indexed_cycles > IdleLatency) begin
