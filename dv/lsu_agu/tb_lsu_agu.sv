@@ -757,6 +757,10 @@ module tb_lsu_agu;
     instr = new_instr("leader_one_page", FormUnit, 1'b1, 1, 2, 64, 64'h0000_0000_0002_0100, 0);
     submit(instr);
     drain();
+    // first field straddles on an idle unit, unmasked and from vstart 0
+    instr = new_instr("leader_idle_straddles", FormUnit, 1'b0, 1, 3, 4, 64'h0000_0000_1000_0ffc, 0);
+    submit(instr);
+    drain();
   endtask
 
   task automatic directed_strided();
