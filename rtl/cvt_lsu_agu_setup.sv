@@ -35,7 +35,7 @@ module cvt_lsu_agu_setup
   localparam int unsigned PosW = ElemIdxW + 1;
   localparam int unsigned FieldsW = PosW + 3;
   localparam int unsigned RunW = PgOffW + 1;
-  localparam int unsigned Chunks = MaxSegs / 64;
+  localparam int unsigned Chunks = MaxSegs / (Lanes * Lanes);
 
   typedef logic [PosW-1:0] pos_t;
   typedef logic [FieldsW-1:0] fields_t;
@@ -163,20 +163,11 @@ module cvt_lsu_agu_setup
     seg_range  = from_low & below_high & (masked ? mask : '1);
   endfunction
 
-  // slots already taken
-
-  logic [LsuSlots-1:0] alloc_hit;
-  logic [LsuSlots-1:0] setup_seen_q;
-
-  always_comb begin
-    for (int s = 0; s < LsuSlots; s++) begin
-      alloc_hit[s] = alloc_valid_i && (alloc_slot_i == tag_t'(s));
-    end
-  end
-
   // stage one: first active segment, page split, stride multiples
 
   tag_t      setup_ptr_q;
+  tag_mask_t setup_seen_q;
+  logic      setup_alloc;
   logic      setup_valid_q;
   setup_t    setup_q;
   setup_t    setup_d;
@@ -195,7 +186,8 @@ module cvt_lsu_agu_setup
   assign u_state = slot_i[setup_ptr_q];
 
   // a killed slot may never get its mask, so it does not wait for it
-  assign setup_ready = u_state.valid && !(setup_seen_q[setup_ptr_q] && !alloc_hit[setup_ptr_q]) &&
+  assign setup_alloc = alloc_valid_i && alloc_slot_i == setup_ptr_q;
+  assign setup_ready = u_state.valid && !(setup_seen_q[setup_ptr_q] && !setup_alloc) &&
       (!u_ins.masked || mask_valid_i[setup_ptr_q] || u_state.stop);
   assign setup_fire = setup_ready && (!setup_valid_q || setup_adv);
 
@@ -356,7 +348,7 @@ module cvt_lsu_agu_setup
         // setup can take a slot in its allocation cycle
         if (setup_fire && setup_ptr_q == tag_t'(s)) begin
           setup_seen_q[s] <= 1'b1;
-        end else if (alloc_hit[s]) begin
+        end else if (alloc_valid_i && alloc_slot_i == tag_t'(s)) begin
           setup_seen_q[s] <= 1'b0;
         end
       end
