@@ -176,6 +176,18 @@ offers no first beat while ``first_hold_i`` is high. Each beat carries up to
 eight fields in increasing field order, with the field index as element
 index and the data width as size.
 
+Two setup stages come ahead of the window sequencer. The first finds the
+first active segment, the field at which the run crosses into a second page
+and the stride multiples. The second forms the first field, the leader of
+the second page and the start address. An unmasked instruction with
+``vstart`` 0 starts at its base and needs no search, so an idle address
+generator loads it into the sequencer in its allocation cycle and offers its
+first beat three cycles after the allocation pulse. Any other instruction
+offers it four cycles after the later of the allocation pulse and the
+arrival of its mask. An indexed instruction also waits for its first index
+register, and offers a beat no earlier than two cycles after that register
+reaches the head of the FIFO.
+
 For ``FormUnit`` it sends page leaders only. It walks the contiguous run
 eight fields at a time and marks a field as a leader when it is the lowest
 active field with a byte in a 4 KiB page, which it finds from the page
