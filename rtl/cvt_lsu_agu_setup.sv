@@ -50,6 +50,7 @@ module cvt_lsu_agu_setup
     logic        any;
     elem_idx_t   first_seg;
     fields_t     split_k;
+    elem_idx_t   split_seg;
     fields_t     fields;
     stride_odd_t stride_odd;
   } setup_t;
@@ -105,9 +106,9 @@ module cvt_lsu_agu_setup
 
   // The run is at most 512 bytes, so it touches at most two pages and the
   // distance from the base to the end of the first page fits in 13 bits.
-  function automatic fields_t page_split(run_t run_start, run_t base_low, logic [1:0] eew);
+  function automatic fields_t page_split(logic start_high, run_t base_low, logic [1:0] eew);
     run_t page_end;
-    page_end   = {~run_start[RunW-1], {PgOffW{1'b0}}};
+    page_end   = {~start_high, {PgOffW{1'b0}}};
     page_split = fields_t'(run_t'(page_end - base_low) >> eew);
   endfunction
 
@@ -180,6 +181,8 @@ module cvt_lsu_agu_setup
   lsu_slot_t u_state;
   seg_vec_t  u_active;
   run_t      u_run_start;
+  fields_t   u_split_k     [2];
+  elem_idx_t u_split_seg   [2];
   va_t       u_stride;
 
   assign u_ins = slot_instr_i[setup_ptr_q];
@@ -202,7 +205,14 @@ module cvt_lsu_agu_setup
     setup_d.slot = setup_ptr_q;
     setup_d.any = |u_active;
     setup_d.first_seg = lowest512(u_active);
-    setup_d.split_k = page_split(u_run_start, u_ins.base[RunW-1:0], u_ins.eew);
+    // Both page ends are tried while the run start is added up, which keeps the
+    // division of the split field off the second stage.
+    for (int high = 0; high < 2; high++) begin
+      u_split_k[high]   = page_split(1'(high), u_ins.base[RunW-1:0], u_ins.eew);
+      u_split_seg[high] = seg_of_field(elem_idx_t'(u_split_k[high]), u_ins.nf);
+    end
+    setup_d.split_k = u_split_k[u_run_start[RunW-1]];
+    setup_d.split_seg = u_split_seg[u_run_start[RunW-1]];
     setup_d.fields = times_fields(pos_t'(u_ins.evl), u_ins.nf);
     setup_d.stride_odd[0] = u_stride;
     setup_d.stride_odd[1] = u_stride + (u_stride << 1);
@@ -251,7 +261,7 @@ module cvt_lsu_agu_setup
 
   always_comb begin
     p_split_valid = setup_q.split_k < setup_q.fields;
-    p_split_seg = seg_of_field(elem_idx_t'(setup_q.split_k), p_ins.nf);
+    p_split_seg = setup_q.split_seg;
     p_lead_active =
         seg_range(mask_i[setup_q.slot], p_ins.masked, pos_t'(p_split_seg), pos_t'(p_ins.evl));
     p_lead_seg = lowest512(p_lead_active);
