@@ -5,6 +5,7 @@ rtl/cvt_lsu_databuf.sv
 rtl/cvt_lsu_queue_tval.sv
 rtl/cvt_lsu_queue.sv
 rtl/cvt_lsu_operand.sv
+rtl/cvt_lsu_agu_setup.sv
 rtl/cvt_lsu_agu.sv
 rtl/cvt_lsu_issue_group.sv
 rtl/cvt_lsu_issue_line.sv
