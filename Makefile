@@ -65,7 +65,8 @@ SPIKE_REPLAY_BUILD ?= mkdir -p $(CURDIR)/$(BUILD_DIR)/spike/tb && \
 SPIKE_REPLAY_CMD ?= $(BUILD_DIR)/spike/tb/cvt_tb --replay
 
 # protocol models
-MODELS := messages messages_live resolve_pipe resolve_pipe_uncovered
+MODELS := messages messages_live resolve_pipe resolve_pipe_uncovered \
+  lsu_order lsu_order_one_tag lsu_order_three_vector lsu_pipe lsu_pipe_three
 MODEL_DIR ?= model
 MODEL_OUT ?= $(CI_DIR)/model
 RUMUR ?= rumur
@@ -77,6 +78,61 @@ MODEL_EDIT_messages_live := -e 's/^  MaxRebind: 1;/  MaxRebind: 0;/' \
   -e 's/^  CheckLiveness: false;/  CheckLiveness: true;/'
 MODEL_BASE_resolve_pipe_uncovered := resolve_pipe
 MODEL_EDIT_resolve_pipe_uncovered := -e 's/^  FenceCovers: true;/  FenceCovers: false;/'
+MODEL_BASE_lsu_order_one_tag := lsu_order
+MODEL_EDIT_lsu_order_one_tag := -e 's/^  NumTag: 2;/  NumTag: 1;/'
+MODEL_BASE_lsu_order_three_vector := lsu_order
+MODEL_EDIT_lsu_order_three_vector := -e 's/^  NumVec: 2;/  NumVec: 3;/' \
+  -e 's/^  NumScalar: 2;/  NumScalar: 1;/' -e 's/^  MaxDeny: 1;/  MaxDeny: 0;/'
+MODEL_BASE_lsu_pipe_three := lsu_pipe
+MODEL_EDIT_lsu_pipe_three := -e 's/^  NumInst: 2;/  NumInst: 3;/'
+
+# variants with one rule removed, each of which must fail with its own message
+MODEL_FAILS := lsu_order_no_beat_hold lsu_order_early_completion lsu_order_early_commit \
+  lsu_order_early_commit_no_trap lsu_order_free_before_record lsu_order_free_before_write \
+  lsu_order_order_drop lsu_pipe_hold_bypass lsu_pipe_hold_accepted_only lsu_pipe_drop_early \
+  lsu_pipe_stage2_no_fault lsu_pipe_free_early
+MODEL_BASE_lsu_order_no_beat_hold := lsu_order
+MODEL_EDIT_lsu_order_no_beat_hold := -e 's/^  FirstBeatHold: true;/  FirstBeatHold: false;/'
+MODEL_EXPECT_lsu_order_no_beat_hold := committed instruction flushed
+MODEL_BASE_lsu_order_early_completion := lsu_order
+MODEL_EDIT_lsu_order_early_completion := \
+  -e 's/^  CompletionAfterRecord: true;/  CompletionAfterRecord: false;/'
+MODEL_EXPECT_lsu_order_early_completion := committed instruction flushed
+MODEL_BASE_lsu_order_early_commit := lsu_order
+MODEL_EDIT_lsu_order_early_commit := -e 's/^  CommitAfterOlder: true;/  CommitAfterOlder: false;/'
+MODEL_EXPECT_lsu_order_early_commit := committed instruction killed
+MODEL_BASE_lsu_order_early_commit_no_trap := lsu_order
+MODEL_EDIT_lsu_order_early_commit_no_trap := $(MODEL_EDIT_lsu_order_early_commit) \
+  -e 's/^  MaxTrap: 1;/  MaxTrap: 0;/' -e 's/^  traps: 0..MaxTrap;/  traps: 0..1;/'
+MODEL_EXPECT_lsu_order_early_commit_no_trap := invariant "load sees the latest older store" failed
+MODEL_BASE_lsu_order_free_before_record := lsu_order
+MODEL_EDIT_lsu_order_free_before_record := \
+  -e 's/^  TagFreeAfterRecord: true;/  TagFreeAfterRecord: false;/'
+MODEL_EXPECT_lsu_order_free_before_record := result for a tag that expects none
+MODEL_BASE_lsu_order_free_before_write := lsu_order
+MODEL_EDIT_lsu_order_free_before_write := \
+  -e 's/^  TagFreeAfterWrites: true;/  TagFreeAfterWrites: false;/'
+MODEL_EXPECT_lsu_order_free_before_write := committed store never performed
+MODEL_BASE_lsu_order_order_drop := lsu_order
+MODEL_EDIT_lsu_order_order_drop := -e 's/^  OrderHeldToFree: true;/  OrderHeldToFree: false;/'
+MODEL_EXPECT_lsu_order_order_drop := deadlock
+MODEL_BASE_lsu_pipe_hold_bypass := lsu_pipe
+MODEL_EDIT_lsu_pipe_hold_bypass := -e 's/^  HoldRegistered: true;/  HoldRegistered: false;/'
+MODEL_EXPECT_lsu_pipe_hold_bypass := committed instruction flushed
+MODEL_BASE_lsu_pipe_hold_accepted_only := lsu_pipe
+MODEL_EDIT_lsu_pipe_hold_accepted_only := \
+  -e 's/^  HoldCountsOffered: true;/  HoldCountsOffered: false;/'
+MODEL_EXPECT_lsu_pipe_hold_accepted_only := committed instruction flushed
+MODEL_BASE_lsu_pipe_drop_early := lsu_pipe
+MODEL_EDIT_lsu_pipe_drop_early := -e 's/^  DropRegistered: true;/  DropRegistered: false;/'
+MODEL_EXPECT_lsu_pipe_drop_early := invariant "scalar load sees every older vector write" failed
+MODEL_BASE_lsu_pipe_stage2_no_fault := lsu_pipe
+MODEL_EDIT_lsu_pipe_stage2_no_fault := \
+  -e 's/^  FaultStopsStage2: true;/  FaultStopsStage2: false;/'
+MODEL_EXPECT_lsu_pipe_stage2_no_fault := store write above a denied element
+MODEL_BASE_lsu_pipe_free_early := lsu_pipe
+MODEL_EDIT_lsu_pipe_free_early := -e 's/^  FreeSeesIssue: true;/  FreeSeesIssue: false;/'
+MODEL_EXPECT_lsu_pipe_free_early := load response for a freed tag
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16 -pthread
 
@@ -158,6 +214,16 @@ model:
 	  timeout 300 $(MODEL_OUT)/$(m) > $(MODEL_OUT)/$(m).log 2>&1 \
 	    || { tail -n 40 $(MODEL_OUT)/$(m).log; echo "model $(m) failed"; exit 1; }; \
 	  grep -A2 "State Space Explored" $(MODEL_OUT)/$(m).log | tail -n 1;)
+	@$(foreach m,$(MODEL_FAILS),\
+	  echo "model $(m), must fail"; \
+	  sed -e '' $(MODEL_EDIT_$(m)) $(MODEL_DIR)/$(MODEL_BASE_$(m)).m > $(MODEL_OUT)/$(m).m; \
+	  $(RUMUR) $(RUMUR_FLAGS) --output $(MODEL_OUT)/$(m).c $(MODEL_OUT)/$(m).m; \
+	  $(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_OUT)/$(m) $(MODEL_OUT)/$(m).c; \
+	  if timeout 300 $(MODEL_OUT)/$(m) > $(MODEL_OUT)/$(m).log 2>&1; then \
+	    echo "model $(m) found no error"; exit 1; fi; \
+	  grep -qF '$(MODEL_EXPECT_$(m))' $(MODEL_OUT)/$(m).log \
+	    || { tail -n 40 $(MODEL_OUT)/$(m).log; echo "model $(m) did not fail with: $(MODEL_EXPECT_$(m))"; exit 1; }; \
+	  echo "failed as expected: $(MODEL_EXPECT_$(m))";)
 
 # formal proofs
 
