@@ -87,8 +87,8 @@ end;
 -- high from acceptance until the store writes, is squashed or is killed
 function order_out(p: Pos): boolean;
 begin
-  return accepted(p) & inst[p].store & !inst[p].killed &
-         inst[p].result != ResultSquash & inst[p].req != RequestDone &
+  return accepted(p) & inst[p].state = VecQueued & inst[p].store &
+         !inst[p].killed & inst[p].result != ResultSquash & inst[p].req != RequestDone &
          !inst[p].trapped;
 end;
 
@@ -154,6 +154,14 @@ begin
 end;
 
 -- the core kills p and every younger instruction
+-- nothing of the instruction is left at any port, so its fields can go
+function finished(p: Pos): boolean;
+begin
+  return (inst[p].beat = BeatNone | inst[p].recorded) &
+         (inst[p].killed | !inst[p].store | inst[p].req = RequestDone |
+          inst[p].result = ResultSquash);
+end;
+
 procedure kill_from(p: Pos);
 begin
   for q: Pos do
@@ -315,7 +323,8 @@ ruleset p: Pos do
     inst[p].beat = BeatNone & (inst[p].store -> inst[p].committed) &
     !beat_offered() &
     (forall q: Pos do
-      (q < p & accepted(q) & !inst[q].killed) -> inst[q].beat = BeatSent
+      (q < p & accepted(q) & !inst[q].killed) ->
+        (inst[q].state = VecDone | inst[q].beat = BeatSent)
     end) &
     (FirstBeatHold -> !killed_record_pending())
   ==>
@@ -377,7 +386,8 @@ ruleset p: Pos do
 
   -- the window closes after the trap's record is accepted
   rule "translation record"
-    inst[p].valid & inst[p].vector & inst[p].released & !inst[p].recorded &
+    inst[p].valid & inst[p].vector & inst[p].beat = BeatSent &
+    inst[p].released & !inst[p].recorded &
     forall q: Pos do
       (q < p & inst[q].valid & inst[q].vector & inst[q].beat = BeatSent) ->
         inst[q].recorded
@@ -394,12 +404,14 @@ ruleset p: Pos do
   -- memory port, in program order across vector instructions
   ruleset deny: boolean do
   rule "memory request"
-    live(p) & inst[p].vector & inst[p].result = ResultOk &
+    live(p) & inst[p].vector & inst[p].state = VecQueued &
+    inst[p].result = ResultOk &
     inst[p].req = RequestNone & order_in[inst[p].tag] &
     (deny -> (denies < MaxDeny & !inst[p].store)) &
     forall q: Pos do
       (q < p & accepted(q) & !inst[q].killed) ->
-        (inst[q].req != RequestNone | inst[q].result = ResultSquash)
+        (inst[q].state = VecDone | inst[q].req != RequestNone |
+         inst[q].result = ResultSquash)
     end
   ==>
   begin
@@ -422,7 +434,8 @@ ruleset p: Pos do
   end;
 
   rule "memory response"
-    inst[p].valid & inst[p].vector & inst[p].req = RequestOutstanding
+    inst[p].valid & inst[p].vector & inst[p].state = VecQueued &
+    inst[p].req = RequestOutstanding
   ==>
   begin
     assert holder[inst[p].tag] = p "load response for a tag that expects none";
@@ -470,6 +483,21 @@ ruleset p: Pos do
     holder[inst[p].tag] := NumInst;
     order_in[inst[p].tag] := false;
     inst[p].state := VecDone;
+    if finished(p) then
+      inst[p].beat := BeatNone;
+      undefine inst[p].tag;
+      undefine inst[p].result;
+      undefine inst[p].req;
+      undefine inst[p].denied;
+      undefine inst[p].flushed;
+      undefine inst[p].released;
+      undefine inst[p].recorded;
+      undefine inst[p].outcome;
+      if inst[p].killed then
+        undefine inst[p].value;
+        undefine inst[p].completed;
+      end;
+    end;
   end;
 end;
 
