@@ -107,8 +107,9 @@ MODEL_EDIT_lsu_order_early_commit_vector := $(MODEL_EARLY_COMMIT) \
 MODEL_EXPECT_lsu_order_early_commit_vector := committed instruction killed
 MODEL_BASE_lsu_order_early_commit_no_trap := lsu_order
 MODEL_EDIT_lsu_order_early_commit_no_trap := $(MODEL_EARLY_COMMIT) \
-  -e 's/^  MaxTrap: 1;/  MaxTrap: 0;/' -e 's/^  traps: 0..MaxTrap;/  traps: 0..1;/'
-MODEL_EXPECT_lsu_order_early_commit_no_trap := invariant "load sees the latest older store" failed
+  -e 's/^  MaxTrap: 1;/  MaxTrap: 0;/' -e 's/^  traps: 0..MaxTrap;/  traps: 0..1;/' \
+  -e 's/^  MaxDeny: 1;/  MaxDeny: 0;/' -e 's/^  denies: 0..MaxDeny;/  denies: 0..1;/'
+MODEL_EXPECT_lsu_order_early_commit_no_trap := load sees the latest older store
 MODEL_BASE_lsu_order_free_before_record := lsu_order
 MODEL_EDIT_lsu_order_free_before_record := \
   -e 's/^  TagFreeAfterRecord: true;/  TagFreeAfterRecord: false;/'
@@ -130,7 +131,7 @@ MODEL_EDIT_lsu_pipe_hold_accepted_only := \
 MODEL_EXPECT_lsu_pipe_hold_accepted_only := committed instruction flushed
 MODEL_BASE_lsu_pipe_drop_early := lsu_pipe
 MODEL_EDIT_lsu_pipe_drop_early := -e 's/^  DropRegistered: true;/  DropRegistered: false;/'
-MODEL_EXPECT_lsu_pipe_drop_early := invariant "scalar load sees every older vector write" failed
+MODEL_EXPECT_lsu_pipe_drop_early := scalar load sees every older vector write
 MODEL_BASE_lsu_pipe_stage2_no_fault := lsu_pipe
 MODEL_EDIT_lsu_pipe_stage2_no_fault := \
   -e 's/^  FaultStopsStage2: true;/  FaultStopsStage2: false;/'
