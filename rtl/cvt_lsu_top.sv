@@ -398,8 +398,6 @@ module cvt_lsu_top
   logic cpl_take;
   logic opreq_take;
   logic opdata_take;
-  logic rfwr_take;
-  logic elem_take;
   logic mem_req_take;
   logic mem_rsp_take;
 
@@ -407,8 +405,6 @@ module cvt_lsu_top
   assign cpl_take     = cpl_valid_o && cpl_ready_i;
   assign opreq_take   = opreq_valid_o && opreq_ready_i;
   assign opdata_take  = opdata_valid_i && opdata_ready_o;
-  assign rfwr_take    = rfwr_valid_o && rfwr_ready_i;
-  assign elem_take    = elem_valid_o && elem_ready_i;
   assign mem_req_take = mem_req_valid_o && mem_req_ready_i;
   assign mem_rsp_take = mem_rsp_valid_i && mem_rsp_ready_o;
 
