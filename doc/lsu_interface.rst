@@ -857,7 +857,10 @@ Effect on memory and registers
 Let k be the reported field, or the end of the instruction when it
 completes. A store writes every active field below k exactly once,
 including the fields of the faulting segment below k, and writes no other
-byte. A load writes into every body byte of every active field below k the
+byte, with one exception. When the reported fault is a PMP deny of the
+second part of field k, the first part of field k lies in the line below
+and may already have been written, because each part is a separate access
+(as for a misaligned store performed in two parts). A load writes into every body byte of every active field below k the
 value left by every older store in program order and by no younger one. The
 vector specification, section Vector Load/Store Segment Instructions, allows
 a subset of the faulting segment to be performed, and this block performs
@@ -1097,9 +1100,50 @@ valid that changes before its transfer.
 Protocol model results
 ----------------------
 
-The ordering protocol is model-checked with ``make model``. The model covers
-two vector and two scalar accesses on two lines, with commit, kill, the
-in-order memory port, the ordering port and the hold rule, and checks that
-every access reads the value of the latest store older than it in program
-order, that no store of a killed instruction is performed, and that every
-instruction that is not killed completes.
+The ordering protocol is model-checked with ``make model`` in two Murphi
+models, one of the messages between the core, the block, the translation
+unit and the data cache, and one of the block's pipeline cycle by cycle
+(first-beat hold, the two issue stages with the PMP answer, the tag free and
+the ordering output). Their sizes, what they leave out and their runs are
+given with the models. The runs found no error with the rules of this
+specification, and each of the following rules was shown to be needed by a
+variant of the model without it, which fails.
+
+.. list-table:: Rules confirmed by the protocol models
+   :header-rows: 1
+   :widths: 45 55
+
+   * - rule
+     - failure without it
+   * - no first beat from the cycle after a kill until the record of every
+       killed instruction that offered a beat is transferred, counting a
+       beat offered but not taken in the kill cycle
+     - a committed store behind a killed gather is flushed by the gather's
+       trap and never performed
+   * - the hold ends only in the cycle after the last such record
+     - a first beat offered in the record's own cycle is flushed
+   * - a completion record waits for the instruction's translation record
+     - after a PMP deny the handler's first store is flushed by a later
+       translation trap of the same load
+   * - the core commits only when no older instruction can trap or be killed
+     - a committed instruction has to be killed
+   * - a tag is freed only after its record, its last load response and its
+       last accepted write, with nothing of it in the issue stages
+     - a result, response or write lands in the tag's next instruction, or a
+       store is never performed
+   * - the core keeps ``ord_clear_i`` high until the instruction retires or
+       is killed
+     - a store held at the ordering gate is never sent
+   * - ``ord_pending_o`` falls in the cycle after the last write is
+       accepted, not in the same cycle
+     - a held scalar load is accepted with the last write and misses it
+   * - the second issue stage drops a request of an instruction whose fault
+       was recorded in an earlier cycle
+     - a store field above a PMP-denied field is written
+
+The message model keeps a tag until the instruction is both committed and
+completed. This specification frees the tag at retirement instead and
+forbids the core to commit or kill a retired instruction, which closes the
+same race, because a retired load's register writes are then discarded by
+the core itself (see Commit and kill). Each failing variant is the source of
+a directed test of the block testbench.
