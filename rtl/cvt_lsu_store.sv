@@ -51,7 +51,7 @@ module cvt_lsu_store
   typedef logic [WordBits-1:0] word_t;
   typedef logic [NumWords-1:0][WordBits-1:0] words_t;
 
-  // one field or field part to place: its source word and byte and its line bytes
+  // one field or field part to place
   typedef struct packed {
     logic                valid;
     logic [LineOffW-1:0] off;
@@ -69,7 +69,7 @@ module cvt_lsu_store
     lid_t       lid;
   } out_entry_t;
 
-  // segment and field of the field t places after a field of field number zero
+  // segment step and field number of the field t places after field zero
   function automatic logic [2*StepW-1:0] seg_step(logic [StepW-1:0] t, logic [2:0] nf);
     logic [  StepW-1:0] fields;
     logic [  StepW-1:0] wraps;
@@ -95,7 +95,7 @@ module cvt_lsu_store
     end
   end
 
-  // request stage: holds one request and sends one pass a cycle
+  // request stage, one pass a cycle
   logic                       s1_valid_q;
   lsu_req_t                   s1_req_q;
   logic                       s1_first_q;
@@ -143,7 +143,7 @@ module cvt_lsu_store
   rows_t                      line_lo;
   rows_t                      line_hi;
 
-  // output queue; entry 0 is the memory request
+  // output queue, entry 0 drives the memory port
   out_entry_t [ OutDepth-1:0] out_q;
   logic       [ OutDepth-1:0] out_valid_q;
   logic       [ OutDepth-1:0] out_open_q;
@@ -253,6 +253,8 @@ module cvt_lsu_store
   // pass control
   assign s1_rows_ok = !s1_req_q.store || s1_killed ||
       ((s1_req_q.rows & ~sd_rows_i[s1_req_q.slot]) == '0);
+  // A new entry is taken only if the queue has room without this cycle's pop, so the memory
+  // port's ready never reaches the buffer read enables.
   assign s1_credit = !s1_first_q ||
       (out_count + OutCountW'(s2_valid_q && s2_first_q) < OutCountW'(OutDepth));
   assign s1_issue = s1_valid_q && s1_rows_ok && s1_credit;
@@ -375,6 +377,8 @@ module cvt_lsu_store
     end
   end
 
+  // A killed request is dropped only at the head, one a cycle, because the drop port reports
+  // one load identifier a cycle.
   assign head_killed = slot_i[out_q[0].slot].killed;
   assign mem_req_valid_o = out_valid_q[0] && (out_offered_q || !head_killed);
   assign out_drop = out_valid_q[0] && !out_offered_q && head_killed;
