@@ -373,7 +373,10 @@ module cvt_lsu_operand
     end
   end
 
-  // data routing; data of a killed slot is dropped, a tval response never
+  // data routing
+  //
+  // Data of a killed slot is dropped. A tval response is always passed on, because the queue
+  // pairs responses with its requests in order.
   assign sd_wr_valid_o = track_pop && (track_head.kind == OpData) && !track_head.tval &&
       !slot_killed[track_head.slot];
   assign sd_wr_slot_o = track_head.slot;
@@ -386,7 +389,7 @@ module cvt_lsu_operand
   assign index_push = track_pop && (track_head.kind == OpIndex) && !track_head.tval &&
       !slot_killed[track_head.slot];
 
-  // index FIFO; entry 0 is the head and entries of a killed slot are removed
+  // index FIFO, head at entry 0
   //
   // Entries are in program order and a kill names an instruction and every younger one, so
   // the killed entries are always at the tail and the valid entries stay packed at entry 0.
