@@ -210,12 +210,10 @@ module tb_lsu_operand;
 
   always @(negedge clk) begin
     tag_t current;
+    logic ours;
+    ours = agu_slot(current) && idx.slot == current;
     idx_pop <= 1'b0;
-    if (rst_n && idx_valid && agu_slot(
-            current
-        ) && idx.slot == current && ($urandom_range(
-            99
-        ) < pop_percent)) begin
+    if (rst_n && idx_valid && ours && $urandom_range(99) < pop_percent) begin
       idx_pop <= 1'b1;
     end
   end
@@ -426,6 +424,20 @@ module tb_lsu_operand;
     end
   endtask
 
+  // index registers a cycle since the last check
+  task automatic check_rate(string name);
+    real rate;
+    rate = real'(pops) / real'(last_pop - first_pop + 1);
+    $display("index registers, %s: %0d in %0d cycles, %.2f a cycle, %.1f elements of 64 bits",
+             name, pops, last_pop - first_pop + 1, rate, rate * 8.0);
+    if (rate * 8.0 < 6.0) begin
+      $error("index registers below six 64-bit elements a cycle");
+      errors++;
+    end
+    pops = 0;
+    first_pop = -1;
+  endtask
+
   // a run that hangs fails
   initial begin
     repeat (100000) @(posedge clk);
@@ -434,8 +446,7 @@ module tb_lsu_operand;
   end
 
   initial begin
-    int  seed;
-    real rate;
+    int seed;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
@@ -470,13 +481,7 @@ module tb_lsu_operand;
       allocate(make(FormIdxUnord, 1'b0, 1'b0, 1, 3, 3));
     end
     drain("index rate");
-    rate = real'(pops) / real'(last_pop - first_pop + 1);
-    $display("index registers: %0d in %0d cycles, %.2f a cycle, %.1f elements of 64 bits", pops,
-             last_pop - first_pop + 1, rate, rate * 8.0);
-    if (rate * 8.0 < 6.0) begin
-      $error("index registers below six 64-bit elements a cycle");
-      errors++;
-    end
+    check_rate("back-to-back gathers");
 
     // masks, store data and index registers mixed, with back-pressure and tval refetches
     ready_percent = 60;
