@@ -208,11 +208,9 @@ module cvt_lsu_store
       size_t                  room;
       logic  [ WordBytes-1:0] run;
       group_byte = GroupByteW'(place[s].seg) << s1_eew_q;
-      row = RegIdxW'(RegIdxW'(place[s].field) << s1_emul_q) +
-          RegIdxW'(group_byte[GroupByteW-1:LineOffW]);
+      row = (place[s].field << s1_emul_q) + RegIdxW'(group_byte[GroupByteW-1:LineOffW]);
       pass_word[s] = {row, group_byte[LineOffW-1:ByteIdxW]};
-      pass_rot[s] = group_byte[ByteIdxW-1:0] + ByteIdxW'(place[s].skip) -
-          place[s].off[ByteIdxW-1:0];
+      pass_rot[s] = group_byte[ByteIdxW-1:0] + place[s].skip - place[s].off[ByteIdxW-1:0];
       size = (size_t'(1) << s1_eew_q) - size_t'(place[s].skip);
       room = size_t'(7'(LineBytes) - 7'(place[s].off));
       if ((7'(LineBytes) - 7'(place[s].off)) < 7'(size)) begin
