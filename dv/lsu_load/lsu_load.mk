@@ -1,10 +1,6 @@
-# Load data path testbench. Include from the top Makefile, or run
-#   make -f dv/lsu_load/lsu_load.mk lsu-load-test
+# Load data path testbench. Include after tools/flow.mk, or run
+#   make -f tools/flow.mk -f dv/lsu_load/lsu_load.mk lsu-load-test
 # from the repository root.
-
-ifndef SIM
-include tools/flow.mk
-endif
 
 LSU_LOAD_OUT ?= build/lsu_load
 LSU_LOAD_SEEDS ?= 1 2 3 4
