@@ -1,0 +1,142 @@
+#include <cstdio>
+#include <string>
+
+#include "lsu_model.h"
+
+using namespace lsum;
+
+namespace {
+
+int failures = 0;
+
+void expect(bool ok, const std::string &what) {
+  if (!ok) {
+    std::printf("FAIL %s\n", what.c_str());
+    ++failures;
+  }
+}
+
+Env flat() {
+  Env env;
+  env.map(0x10000, 0x80000, 64);
+  return env;
+}
+
+void unit_stride() {
+  Env env = flat();
+  Operands ops;
+  Instr in;
+  in.eew = 2;
+  in.evl = 16;
+  in.base = 0x10ffc;
+  Plan p = plan(in, ops, env);
+  expect(p.fields.size() == 16, "unit: 16 active fields");
+  expect(p.record.outcome == Complete, "unit: completes");
+  expect(p.sent.size() == 2 && p.sent[0] == 0 && p.sent[1] == 1, "unit: leaders of two pages");
+  expect(p.fields[1].row_byte == 4 && p.fields[1].parts[0].pa == 0x81000, "unit: field 1 address");
+}
+
+void strided_negative() {
+  Env env = flat();
+  Operands ops;
+  Instr in;
+  in.form = Form::Strided;
+  in.eew = 3;
+  in.evl = 4;
+  in.base = 0x12000;
+  in.stride = uint64_t(-24);
+  Plan p = plan(in, ops, env);
+  expect(p.fields[3].va == 0x12000 - 72, "strided: negative stride");
+  in.stride = 0;
+  p = plan(in, ops, env);
+  expect(p.fields[3].va == 0x12000, "strided: zero stride");
+}
+
+void indexed_zero_extend() {
+  Env env = flat();
+  env.map(0x10000 + 0xff00, 0x90000 + 0xff00);
+  Operands ops;
+  ops.index[0][0] = 0x00;
+  ops.index[0][1] = 0xff;
+  Instr in;
+  in.form = Form::IdxOrd;
+  in.eew = 0;
+  in.idx_eew = 1;
+  in.evl = 1;
+  in.base = 0x10000;
+  Plan p = plan(in, ops, env);
+  expect(p.fields[0].va == 0x1ff00, "indexed: index zero-extended");
+}
+
+void segment_fault() {
+  Env env = flat();
+  env.fault_page(0x11000, LoadPage, StorePage);
+  Operands ops;
+  Instr in;
+  in.nf = 3;
+  in.eew = 3;
+  in.evl = 100;
+  in.base = 0x10ff0;
+  in.fof = true;
+  Plan p = plan(in, ops, env);
+  // field 2 at 0x11000 is the first on the faulting page, in segment 0
+  expect(p.fault.k == 2 && p.record.outcome == Trap && p.record.idx == 0, "segment: fof fault in segment 0 traps");
+  in.base = 0x10fd0;
+  p = plan(in, ops, env);
+  expect(p.fault.k == 6 && p.record.outcome == Trim && p.record.idx == 2 && p.record.tval == 0x11000,
+         "segment: fof fault in segment 2 trims to 2");
+}
+
+void wrap_and_pmp() {
+  Env env;
+  env.map(0xfffffffffffff000ull, 0x70000);
+  Operands ops;
+  Instr in;
+  in.form = Form::Strided;
+  in.store = true;
+  in.eew = 2;
+  in.evl = 4;
+  in.base = 0xfffffffffffffff0ull;
+  in.stride = 7;
+  Plan p = plan(in, ops, env);
+  expect(p.fault.source == Source::Wrap && p.fault.k == 2 && p.record.cause == StoreMisaligned,
+         "wrap: field 2 wraps");
+  expect(p.sent.size() == 2, "wrap: nothing sent from the wrapping field");
+
+  env.pmp_deny.push_back({0x70fc0, 0x70fc1});
+  in.base = 0xffffffffffffffbcull;
+  in.stride = 0;
+  in.evl = 1;
+  in.eew = 3;
+  p = plan(in, ops, env);
+  expect(p.fault.source == Source::Pmp && p.fault.part == 1 && p.record.tval == 0xffffffffffffffc0ull,
+         "pmp: second part denied reports the line boundary");
+}
+
+void response_error() {
+  Env env = flat();
+  env.error_lines.insert(0x80040 / 64);
+  env.pmp_deny.push_back({0x80060, 0x80061});
+  Operands ops;
+  Instr in;
+  in.eew = 3;
+  in.evl = 16;
+  in.base = 0x10004;
+  Plan p = plan(in, ops, env);
+  // field 7 (0x1003c..0x10043) has its second part in the error line
+  expect(p.fault.source == Source::Response && p.fault.k == 7 && p.fault.part == 1 && p.record.tval == 0x10040,
+         "response: lowest field part in the error line");
+}
+
+}  // namespace
+
+int main() {
+  unit_stride();
+  strided_negative();
+  indexed_zero_extend();
+  segment_fault();
+  wrap_and_pmp();
+  response_error();
+  std::printf("%s model_check\n", failures ? "FAIL" : "PASS");
+  return failures ? 1 : 0;
+}
