@@ -178,6 +178,8 @@ class Harness {
   bool idle() const;
   void kill_now(VecOp *op);
   bool sample_ready_first_cycle = false;
+  bool hold_dispatch = false;
+  uint64_t release_cycle = 0;
 
   void fail(const std::string &msg);
   bool failed() const { return !errors_.empty(); }
@@ -253,6 +255,7 @@ class Harness {
   std::unique_ptr<Vlsu_tb_top> dut_;
   std::vector<std::string> errors_;
   bool in_reset_ = true;
+  bool started_ = false;
 
   std::vector<Op> program_;
   std::vector<std::unique_ptr<VecOp>> vecs_;

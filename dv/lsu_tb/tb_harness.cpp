@@ -205,7 +205,10 @@ size_t Harness::position(const VecOp *op) const { return pos_.at(op); }
 
 // clocking
 
-void Harness::start(unsigned reset_cycles) { reset(reset_cycles); }
+void Harness::start(unsigned reset_cycles) {
+  started_ = true;
+  reset(reset_cycles);
+}
 
 void Harness::reset(unsigned cycles) {
   // every transfer in flight is lost, the memory keeps the stores it accepted
@@ -253,6 +256,7 @@ void Harness::reset(unsigned cycles) {
   for (const auto &kv : model_mem_.touched())
     if (!mem_.count(kv.first)) model_mem_.settle(kv.first, model_mem_.initial(kv.first));
   sample_ready_first_cycle = true;
+  release_cycle = cycle;
   progress_ = cycle;
 }
 
@@ -301,6 +305,7 @@ bool Harness::idle() const {
 }
 
 bool Harness::finish() {
+  if (!started_) start();
   if (!run_until([&] { return program_done() && idle(); }, knobs.max_cycles) && !failed()) {
     size_t ev = eval_;
     fail(format("program did not drain: %zu of %zu operations checked, %zu dispatched", ev, program_.size(),
@@ -657,7 +662,7 @@ void Harness::core_decide() {
   }
 
   // dispatch
-  if (!offer_ && dispatch_ < program_.size() && program_[dispatch_].vec && rng.chance(knobs.instr_p))
+  if (!offer_ && !hold_dispatch && dispatch_ < program_.size() && program_[dispatch_].vec && rng.chance(knobs.instr_p))
     offer_ = program_[dispatch_].vec;
 
   // ordering inputs
