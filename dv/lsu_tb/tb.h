@@ -72,6 +72,7 @@ struct ScalarOp {
   bool performed = false;
   bool squashed = false;
   uint64_t ready_cycle = 0;
+  uint64_t dispatch_cycle = 0;
   std::vector<uint8_t> read;
 };
 
@@ -234,6 +235,7 @@ class Harness {
   void core_decide();
   void core_scalar();
   bool commit_allowed(const VecOp *op) const;
+  bool settled(const VecOp *older, uint64_t entered, bool same_cycle) const;
   void apply_kill(VecOp *op);
   void squash_after(size_t pos);
 
@@ -247,6 +249,8 @@ class Harness {
   void operand_request(const Sample &s);
 
   void advance_model();
+  void dump() const;
+  void trace(const std::string &line) const;
   void evaluate(VecOp &v);
   void evaluate_scalar(ScalarOp &o);
   size_t position(const VecOp *op) const;
@@ -256,6 +260,7 @@ class Harness {
   std::vector<std::string> errors_;
   bool in_reset_ = true;
   bool started_ = false;
+  bool trace_ = false;
 
   std::vector<Op> program_;
   std::vector<std::unique_ptr<VecOp>> vecs_;

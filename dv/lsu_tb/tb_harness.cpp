@@ -121,6 +121,7 @@ Harness::Harness(const std::string &test_name, uint64_t seed)
   ctxp_->randReset(2);
   ctxp_->randSeed(int(seed % 1000003) + 1);
   ctxp_->fatalOnError(false);
+  trace_ = std::getenv("LSU_TB_TRACE") != nullptr;
   dut_ = std::make_unique<Vlsu_tb_top>(ctxp_.get(), "tb");
   if (sizeof(dut_->result_pa_i) != 8 * kPaW / 8 || sizeof(dut_->elem_idx_o) != 12)
     fail("port widths differ from the ones the testbench packs");
@@ -278,6 +279,7 @@ void Harness::step() {
   ++cycle;
   if (!in_reset_ && !idle() && cycle - progress_ > knobs.watchdog) {
     fail(format("no transfer at any port for %" PRIu64 " cycles", knobs.watchdog));
+    dump();
     progress_ = cycle;
   }
 }
@@ -332,6 +334,24 @@ bool Harness::finish() {
               " line reads, %" PRIu64 " kills, %" PRIu64 " flushed\n",
               name.c_str(), cycle, vecs_.size(), scalars_.size(), mem_writes, mem_reads, kills, flushes);
   return !failed();
+}
+
+void Harness::trace(const std::string &line) const {
+  if (trace_) std::printf("%8" PRIu64 " %s\n", cycle, line.c_str());
+}
+
+void Harness::dump() const {
+  for (const auto &v : vecs_) {
+    if (!v->accepted || v->evaluated || v->dropped) continue;
+    std::printf("  instruction %u tag %d %s: committed %d killed %d first beat %d last beat %d sent %u of %zu "
+                "groups pending %u record %d completion offered %d retired %d\n",
+                v->id, v->tag, v->in.text().c_str(), v->committed, v->killed, v->first_beat, v->last_beat, v->sent_pos,
+                v->plan.sent.size(), v->groups_pending, v->rec_sent, v->cpl_offered, v->retired);
+  }
+  std::printf("  %zu result groups and %zu records queued, %zu loads and %zu operand reads outstanding, "
+              "offer %s, dispatch %zu, checked %zu of %zu\n",
+              groups_.size(), xorder_.size(), loads_.size() + rsp_valid_, opq_.size(),
+              offer_ ? std::to_string(offer_->id).c_str() : "none", dispatch_, eval_, program_.size());
 }
 
 // inputs
@@ -600,14 +620,21 @@ void Harness::check_stable(const Sample &s) {
 
 // core
 
+// an older instruction is settled once it retired without a trap, or its trap was taken before
+// the younger one entered, because the younger one then belongs to the handler
+bool Harness::settled(const VecOp *older, uint64_t entered, bool same_cycle) const {
+  if (older->killed || older->dropped) return true;
+  if (!older->retired) return false;
+  if (older->cpl.outcome == lsum::Trap) return same_cycle ? entered >= older->retire_cycle : entered > older->retire_cycle;
+  return true;
+}
+
 bool Harness::commit_allowed(const VecOp *op) const {
   size_t at = position(op);
   for (size_t p = 0; p < at; ++p) {
     const Op &o = program_[p];
     if (o.vec) {
-      const VecOp *v = o.vec;
-      if (v->killed || v->dropped) continue;
-      if (!v->retired || (v->cpl.outcome != lsum::Complete && v->cpl.outcome != lsum::Trim)) return false;
+      if (!settled(o.vec, op->accept_cycle, false)) return false;
     } else if (!o.scalar->store && !o.scalar->performed && !o.scalar->squashed) {
       return false;
     }
@@ -719,6 +746,7 @@ void Harness::core_scalar() {
   while (dispatch_ < program_.size() && program_[dispatch_].scalar) {
     ScalarOp *s = program_[dispatch_].scalar;
     s->dispatched = true;
+    s->dispatch_cycle = cycle;
     s->ready_cycle = cycle + rng.range(0, 6);
     ++dispatch_;
   }
@@ -733,7 +761,7 @@ void Harness::core_scalar() {
       const VecOp *v = program_[q].vec;
       if (!v || v->killed || v->dropped) continue;
       if (s->store) {
-        go = v->retired && (v->cpl.outcome == lsum::Complete || v->cpl.outcome == lsum::Trim);
+        go = settled(v, s->dispatch_cycle, true);
       } else if (v->in.store) {
         go = v->accepted && v->hold_done;
       }
@@ -771,6 +799,7 @@ void Harness::update(const Sample &s) {
   // instruction
   if (offer_ && s.instr_ready) {
     if (s.instr_tag != next_tag_) fail(format("instruction got tag %u, ring order gives %u", s.instr_tag, next_tag_));
+    trace(format("accept %u tag %u: %s", offer_->id, s.instr_tag, offer_->in.text().c_str()));
     offer_->accepted = true;
     offer_->tag = int(s.instr_tag);
     offer_->accept_cycle = cycle;
@@ -782,10 +811,14 @@ void Harness::update(const Sample &s) {
     moved = true;
   }
   if (commit_now_) {
+    trace(format("commit %u tag %u", commit_op_->id, commit_tag_));
     commit_op_->committed = true;
     commit_op_->commit_cycle = cycle;
   }
-  if (kill_now_) apply_kill(kill_op_);
+  if (kill_now_) {
+    trace(format("kill %u tag %u", kill_op_->id, kill_tag_));
+    apply_kill(kill_op_);
+  }
   for (unsigned t = 0; t < 4; ++t) {
     VecOp *v = owner_[t];
     if (!v || !v->in_flight() || v->accept_cycle >= cycle) continue;
@@ -830,6 +863,10 @@ void Harness::update(const Sample &s) {
   // translation result and record
   if (result_valid_ && s.result_ready) {
     Group &g = groups_.front();
+    std::string lanes;
+    for (unsigned i = 0; i < 8; ++i)
+      if (g.lane_valid[i]) lanes += format(" %u%s", g.idx[i], g.squash[i] ? "x" : "");
+    trace(format("result tag %d:%s", g.op->tag, lanes.c_str()));
     g.op->groups_pending--;
     g.op->last_group_cycle = cycle;
     groups_.pop_front();
@@ -837,6 +874,8 @@ void Harness::update(const Sample &s) {
   }
   if (fault_valid_ && s.fault_ready) {
     VecOp *op = record_op_;
+    trace(format("record %u tag %d%s%s", op->id, op->tag, op->xflushed ? " flush" : "",
+                 op->xfault ? format(" fault at %u", op->xk).c_str() : ""));
     op->rec_sent = true;
     op->rec_cycle = cycle;
     xorder_.pop_front();
@@ -884,6 +923,7 @@ void Harness::update(const Sample &s) {
     }
   }
   if (rsp_valid_ && s.mem_rsp_ready) {
+    trace(format("response lid %u%s", rsp_.lid, rsp_.err ? " error" : ""));
     rsp_valid_ = false;
     moved = true;
   }
@@ -894,6 +934,7 @@ void Harness::update(const Sample &s) {
     if (s.pmp_count < 1 || s.pmp_count > 64 || (s.pmp_pa % 64) + s.pmp_count > 64)
       fail(format("PMP check of %u bytes at 0x%" PRIx64 " leaves one line", s.pmp_count, s.pmp_pa));
     pmp_deny_next_ = env.denied(s.pmp_pa, s.pmp_count);
+    trace(format("pmp %" PRIx64 " + %u%s", s.pmp_pa, s.pmp_count, pmp_deny_next_ ? " denied" : ""));
   }
 
   if (moved) progress_ = cycle;
@@ -905,6 +946,12 @@ void Harness::update(const Sample &s) {
 
 void Harness::beat(const Sample &s) {
   VecOp *op = owner_[s.elem_tag];
+  if (trace_) {
+    std::string lanes;
+    for (unsigned i = 0; i < 8; ++i)
+      if (s.lane_active[i]) lanes += format(" %u@%" PRIx64, s.lane_idx[i], s.lane_va[i]);
+    trace(format("beat tag %u%s:%s", s.elem_tag, s.elem_last ? " last" : "", lanes.c_str()));
+  }
   if (!xcur_) {
     if (op->first_beat) fail(format("instruction %u sends a second first beat", op->id));
     VecOp *prev = xlast_on_tag_[s.elem_tag];
@@ -1052,6 +1099,7 @@ void Harness::finalize(Group &g) {
 
 void Harness::operand_request(const Sample &s) {
   VecOp *op = owner_[s.opreq_tag];
+  trace(format("operand request tag %u kind %u register %u", s.opreq_tag, s.opreq_kind, s.opreq_vreg));
   if (!op) {
     fail(format("operand request with tag %u, which no instruction holds", s.opreq_tag));
     return;
@@ -1093,6 +1141,7 @@ void Harness::operand_request(const Sample &s) {
 
 void Harness::register_write(const Sample &s) {
   VecOp *op = owner_[s.rfwr_tag];
+  trace(format("register write tag %u row %u be %016" PRIx64, s.rfwr_tag, s.rfwr_vreg, s.rfwr_be));
   if (!op) {
     fail(format("register write with tag %u, which no instruction holds", s.rfwr_tag));
     return;
@@ -1151,6 +1200,8 @@ void Harness::completion_offer(const Sample &s) {
 
 void Harness::completion(const Sample &s) {
   VecOp *op = owner_[s.cpl_tag];
+  trace(format("completion tag %u outcome %u cause %u tval %" PRIx64 " idx %u", s.cpl_tag, s.cpl_outcome, s.cpl_cause,
+               s.cpl_tval, s.cpl_idx));
   if (!op || op->retired) return;
   op->retired = true;
   op->retire_cycle = cycle;
@@ -1187,6 +1238,8 @@ void Harness::mem_request(const Sample &s, bool fresh) {
   if (!s.mem_req_ready) return;
 
   uint64_t base = s.mem_line * 64;
+  trace(format("memory %s line %" PRIx64 " be %016" PRIx64 " lid %u", s.mem_store ? "write" : "read", base, s.mem_be,
+               s.mem_lid));
   if (s.mem_be == 0) fail("memory request with no byte enabled");
   for (unsigned j = 0; j < 64; ++j)
     if (((s.mem_be >> j) & 1) && env.denied(base + j, 1))

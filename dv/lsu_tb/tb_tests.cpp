@@ -93,6 +93,24 @@ Instr indexed(bool store, bool ordered, unsigned eew, unsigned idx_eew, unsigned
   return in;
 }
 
+// widen the register groups until evl fits, then cut evl
+Instr fit(Instr in) {
+  auto room = [](const Instr &i) {
+    unsigned m = std::min((64u << i.emul) / i.size(), 512u / i.nf);
+    if (i.indexed()) m = std::min(m, (64u << i.idx_emul) / i.idx_size());
+    return m;
+  };
+  while (in.evl > room(in) && in.emul < 3 && (in.nf << (in.emul + 1)) <= 8 &&
+         (64u << in.emul) / in.size() < in.evl)
+    ++in.emul;
+  while (in.indexed() && in.evl > room(in) && in.idx_emul < 3) ++in.idx_emul;
+  in.evl = std::min(in.evl, room(in));
+  return in;
+}
+
+VecOp *add(Harness &h, const Instr &in) { return h.vec(fit(in)); }
+VecOp *add(Harness &h, const Instr &in, const lsum::Operands &ops) { return h.vec(fit(in), ops); }
+
 unsigned vlmax(const Instr &in) {
   unsigned m = std::min((64u << in.emul) / in.size(), 512u / in.nf);
   if (in.indexed()) m = std::min(m, (64u << in.idx_emul) / in.idx_size());
@@ -116,9 +134,9 @@ lsum::Operands index_ops(Harness &h, const Instr &in, uint64_t span, uint64_t al
 
 VecOp *pair(Harness &h, Instr in, const lsum::Operands &ops) {
   in.store = true;
-  VecOp *st = h.vec(in, ops);
+  VecOp *st = add(h, in, ops);
   in.store = false;
-  h.vec(in, ops);
+  add(h, in, ops);
   return st;
 }
 
@@ -218,7 +236,7 @@ static Register unit_stride("unit_stride", "unit-stride loads and stores, EEW 8 
       pair(h, in, h.random_operands(in));
       in = unit(false, eew, (512 >> eew) - 5, at + mis + 0x800, 2 + (eew > 0));
       in.evl = std::min(in.evl, vlmax(in));
-      h.vec(in);
+      add(h, in);
       at += 0x1800;
     }
   }
@@ -313,7 +331,7 @@ static Register fof("fault_only_first", "fault-only-first loads, plain and segme
       in.nf = nf;
       in.fof = true;
       in.evl = vlmax(in);
-      h.vec(in);
+      add(h, in);
     }
     Instr in = unit(false, 2, 0, edge - 64, nf == 8 ? 0 : 1);
     in.nf = nf;
@@ -322,14 +340,14 @@ static Register fof("fault_only_first", "fault-only-first loads, plain and segme
     in.evl = vlmax(in);
     lsum::Operands ops = h.random_operands(in);
     ops.mask[0] &= 0xfe;
-    h.vec(in, ops);
+    add(h, in, ops);
   }
   // an error line and a PMP hole trim as well
   Instr in = unit(false, 0, 512, kVa + 14 * 4096 + 0x200);
   in.fof = true;
-  h.vec(in);
+  add(h, in);
   in.base = kVa + 6 * 4096 + 0x100;
-  h.vec(in);
+  add(h, in);
   return done(h);
 });
 
@@ -340,8 +358,8 @@ static Register whole_register("whole_register", "whole-register loads and store
   busy_ports(h);
   for (unsigned emul = 0; emul < 4; ++emul) {
     Instr st = unit(true, 0, 64u << emul, kVa + 0x5000 + emul * 0x40 + 8, emul);
-    h.vec(st);
-    for (unsigned eew = 0; eew < 4; ++eew) h.vec(unit(false, eew, (64u << emul) >> eew, st.base, emul));
+    add(h, st);
+    for (unsigned eew = 0; eew < 4; ++eew) add(h, unit(false, eew, (64u << emul) >> eew, st.base, emul));
   }
   return done(h);
 });
@@ -382,7 +400,7 @@ static Register masks_vstart("masks_vstart", "masks, vstart, evl 0, vstart at or
           in.vstart = 13;
         }
         if (variant == 4) in.vstart = 200;
-        h.vec(in, ops);
+        add(h, in, ops);
       }
     }
   }
@@ -396,17 +414,17 @@ static Register faults_translation("fault_translation", "page and access faults 
   hazards(h);
   busy_ports(h);
   for (bool store : {false, true}) {
-    h.vec(unit(store, 3, 64, kVa + 9 * 4096 - 0x104, 3));
-    h.vec(unit(store, 3, 64, kVa + 17 * 4096 - 0x44, 3));
-    h.vec(unit(store, 2, 64, kVa + 25 * 4096 - 2, 3));
-    h.vec(strided(store, 3, 16, kVa + 9 * 4096 - 0x3000 - 3, 0x400, 1));
+    add(h, unit(store, 3, 64, kVa + 9 * 4096 - 0x104, 3));
+    add(h, unit(store, 3, 64, kVa + 17 * 4096 - 0x44, 3));
+    add(h, unit(store, 2, 64, kVa + 25 * 4096 - 2, 3));
+    add(h, strided(store, 3, 16, kVa + 9 * 4096 - 0x3000 - 3, 0x400, 1));
     Instr ix = indexed(store, store, 1, 1, 32, kVa + 8 * 4096, 1, 1);
     lsum::Operands ops = index_ops(h, ix, 0x2000, 1);
     set_index(ops, ix, 20, 0x1fff);
-    h.vec(ix, ops);
+    add(h, ix, ops);
     Instr seg = unit(store, 2, 40, kVa + 9 * 4096 - 20 * 12 + 4, 0);
     seg.nf = 3;
-    h.vec(seg);
+    add(h, seg);
   }
   return done(h);
 });
@@ -419,16 +437,16 @@ static Register faults_pmp("fault_pmp", "PMP denies on every form, first and sec
   uint64_t hole = kVa + 6 * 4096 + 0x200;
   uint64_t split = kVa + 21 * 4096 + 0x7f0;
   for (bool store : {false, true}) {
-    h.vec(unit(store, 0, 512, hole - 0x100, 3));
-    h.vec(unit(store, 3, 32, split - 0x7c, 2));
-    h.vec(strided(store, 2, 16, hole - 5 * 20, 20, 0));
+    add(h, unit(store, 0, 512, hole - 0x100, 3));
+    add(h, unit(store, 3, 32, split - 0x7c, 2));
+    add(h, strided(store, 2, 16, hole - 5 * 20, 20, 0));
     Instr ix = indexed(store, !store, 3, 1, 16, split - 0x400, 1, 0);
     lsum::Operands ops = index_ops(h, ix, 0x3f8, 1);
     set_index(ops, ix, 9, 0x3fc);
-    h.vec(ix, ops);
+    add(h, ix, ops);
     Instr seg = strided(store, 1, 8, hole - 0x40, 0x10, 0);
     seg.nf = 4;
-    h.vec(seg);
+    add(h, seg);
   }
   return done(h);
 });
@@ -439,16 +457,16 @@ static Register faults_response("fault_response", "load response errors on every
   hazards(h);
   busy_ports(h);
   uint64_t line = kVa + 14 * 4096 + 0x340;
-  h.vec(unit(false, 0, 512, line - 0x100, 3));
-  h.vec(unit(false, 3, 16, line - 4 - 64, 1));
-  h.vec(strided(false, 3, 12, line - 6 * 16 - 2, 16, 0));
+  add(h, unit(false, 0, 512, line - 0x100, 3));
+  add(h, unit(false, 3, 16, line - 4 - 64, 1));
+  add(h, strided(false, 3, 12, line - 6 * 16 - 2, 16, 0));
   Instr ix = indexed(false, false, 2, 0, 32, line - 0x80, 1, 0);
-  h.vec(ix, index_ops(h, ix, 0x100, 4));
+  add(h, ix, index_ops(h, ix, 0x100, 4));
   ix.form = Form::IdxOrd;
-  h.vec(ix, index_ops(h, ix, 0x100, 4));
+  add(h, ix, index_ops(h, ix, 0x100, 4));
   Instr seg = unit(false, 2, 30, line - 8 * 12 - 4, 0);
   seg.nf = 4;
-  h.vec(seg);
+  add(h, seg);
   return done(h);
 });
 
@@ -458,12 +476,12 @@ static Register faults_wrap("fault_wrap", "fields that wrap past the top of the 
   busy_ports(h);
   h.env.map(0xffffffffffffe000ull, kPa + 70 * 4096ull, 2);
   for (bool store : {false, true}) {
-    h.vec(unit(store, 2, 16, 0xffffffffffffffd2ull, 0));
-    h.vec(strided(store, 3, 8, 0xffffffffffffffc0ull, 13, 0));
+    add(h, unit(store, 2, 16, 0xffffffffffffffd2ull, 0));
+    add(h, strided(store, 3, 8, 0xffffffffffffffc0ull, 13, 0));
     Instr ix = indexed(store, store, 1, 3, 8, 0xfffffffffffff000ull, 0, 0);
     lsum::Operands ops = index_ops(h, ix, 0xf00, 2);
     set_index(ops, ix, 5, 0xfff);
-    h.vec(ix, ops);
+    add(h, ix, ops);
   }
   return done(h);
 });
@@ -477,8 +495,8 @@ static Register scalar_order("scalar_ordering", "scalar stores before vector acc
   for (unsigned n = 0; n < 12; ++n) {
     uint64_t va = kVa + 0x4000 + n * 0x48;
     h.scalar_store(pa_of(h, va), 8, h.rng.next());
-    h.vec(unit(false, 0, 64, va - 8, 0));
-    h.vec(unit(true, 3, 8, va, 0));
+    add(h, unit(false, 0, 64, va - 8, 0));
+    add(h, unit(true, 3, 8, va, 0));
     h.scalar_load(pa_of(h, va + 8), 8);
     h.scalar_store(pa_of(h, va + 16), 8, h.rng.next());
   }
@@ -497,14 +515,18 @@ static Register l1("l1_killed_gather_flush", "kill of a gather whose slow walk t
   Instr g = indexed(false, false, 3, 0, 8, kVa + 9 * 4096 - 0x80, 0, 0);
   lsum::Operands ops = index_ops(h, g, 0x78, 8);
   set_index(ops, g, 4, 0x80);
-  VecOp *gather = h.vec(g, ops);
-  h.vec(unit(true, 3, 16, kVa + 0x3000, 0));
-  h.vec(unit(false, 3, 16, kVa + 0x3000, 0));
-  h.hold_dispatch = true;
+  VecOp *gather = add(h, g, ops);
+  add(h, unit(true, 3, 16, kVa + 0x3000, 0));
+  add(h, unit(false, 3, 16, kVa + 0x3000, 0));
+  h.knobs.commit_p = 0;
   h.start();
+  h.run_until([&] { return gather->accepted || h.failed(); }, 200);
+  h.hold_dispatch = true;
   h.run_until([&] { return gather->first_beat || h.failed(); }, 2000);
   h.kill_now(gather);
   h.run_until([&] { return gather->killed || h.failed(); }, 100);
+  if (!gather->killed) h.fail("the gather was not killed");
+  h.knobs.commit_p = 1;
   h.hold_dispatch = false;
   return done(h);
 });
@@ -516,9 +538,9 @@ static Register l1b("l1_pmp_trap_before_record", "load traps on a PMP deny, a la
   hazards(h);
   h.knobs.miss_p = 0.3;
   h.knobs.miss_lat = 80;
-  h.vec(strided(false, 3, 20, kVa + 6 * 4096 + 0x200 - 3 * 0x400, 0x400, 1));
-  h.vec(unit(true, 3, 8, kVa + 0x3000, 0));
-  h.vec(unit(false, 3, 8, kVa + 0x3000, 0));
+  add(h, strided(false, 3, 20, kVa + 6 * 4096 + 0x200 - 3 * 0x400, 0x400, 1));
+  add(h, unit(true, 3, 8, kVa + 0x3000, 0));
+  add(h, unit(false, 3, 8, kVa + 0x3000, 0));
   return done(h);
 });
 
@@ -527,9 +549,9 @@ static Register l2a("l2_kill_unsent", "a store waiting for commit and three load
   Harness h("l2_kill_unsent", seed);
   world(h);
   h.knobs.commit_p = 0;
-  VecOp *st = h.vec(unit(true, 3, 64, kVa + 0x1000, 3));
-  for (int n = 0; n < 3; ++n) h.vec(unit(false, 3, 64, kVa + 0x2000 + n * 0x200, 3));
-  for (int n = 0; n < 6; ++n) h.vec(unit(n % 2, 2, 32, kVa + 0x5000 + n * 0x100, 1));
+  VecOp *st = add(h, unit(true, 3, 64, kVa + 0x1000, 3));
+  for (int n = 0; n < 3; ++n) add(h, unit(false, 3, 64, kVa + 0x2000 + n * 0x200, 3));
+  for (int n = 0; n < 6; ++n) add(h, unit(n % 2, 2, 32, kVa + 0x5000 + n * 0x100, 1));
   h.hold_dispatch = true;
   h.start();
   h.hold_dispatch = false;
@@ -538,6 +560,7 @@ static Register l2a("l2_kill_unsent", "a store waiting for commit and three load
   h.run(5);
   h.kill_now(st);
   h.run(2);
+  if (!st->killed) h.fail("the store was not killed");
   h.hold_dispatch = false;
   h.knobs.commit_p = 0.6;
   return done(h);
@@ -546,9 +569,10 @@ static Register l2a("l2_kill_unsent", "a store waiting for commit and three load
 static Register l2b("l2_kill_held_beat", "kill while a beat is held by a stalled element port", [](uint64_t seed) {
   Harness h("l2_kill_held_beat", seed);
   world(h);
-  VecOp *ld = h.vec(unit(false, 0, 512, kVa + 0x1003, 3));
-  h.vec(unit(false, 3, 64, kVa + 0x4000, 3));
+  VecOp *ld = add(h, unit(false, 0, 512, kVa + 0x1003, 3));
+  add(h, unit(false, 3, 64, kVa + 0x4000, 3));
   h.hold_dispatch = true;
+  h.knobs.commit_p = 0;
   h.start();
   h.hold_dispatch = false;
   h.run_until([&] { return ld->first_offered || h.failed(); }, 500);
@@ -557,9 +581,11 @@ static Register l2b("l2_kill_held_beat", "kill while a beat is held by a stalled
   h.hold_dispatch = true;
   h.kill_now(ld);
   h.run(6);
+  if (!ld->killed) h.fail("the load was not killed");
   h.knobs.elem_ready_p = 1;
+  h.knobs.commit_p = 0.6;
   h.hold_dispatch = false;
-  for (int n = 0; n < 4; ++n) h.vec(unit(n % 2, 3, 64, kVa + 0x6000, 3));
+  for (int n = 0; n < 4; ++n) add(h, unit(n % 2, 3, 64, kVa + 0x6000, 3));
   return done(h);
 });
 
@@ -573,16 +599,16 @@ static Register l2c("l2_no_active_field", "evl 0, vstart at or above evl and ful
       Instr in = unit(store, 2, 0, kVa + 0x2000, 1);
       in.form = form;
       in.stride = 4;
-      h.vec(in);
+      add(h, in);
       in.evl = 20;
       in.vstart = 20;
-      h.vec(in);
+      add(h, in);
       in.vstart = 0;
       in.masked = true;
       lsum::Operands ops = h.random_operands(in);
       ops.mask.fill(0);
       for (unsigned i = 0; i < 20; ++i) set_index(ops, in, i, i * 4);
-      h.vec(in, ops);
+      add(h, in, ops);
     }
   }
   return done(h);
@@ -601,10 +627,10 @@ static Register l3("l3_tag_reuse_in_flight", "kills with operand data in flight 
   h.knobs.mem_lat_max = 90;
   for (int n = 0; n < 30; ++n) {
     Instr g = indexed(n % 3 == 0, false, 3, 3, 64, kVa + 14 * 4096 + 0x300, 3, 3);
-    h.vec(g, index_ops(h, g, 0x800, 8));
+    add(h, g, index_ops(h, g, 0x800, 8));
     Instr m = unit(false, 1, 200, kVa + 0x1000 + n * 0x40, 2);
     m.masked = true;
-    h.vec(m);
+    add(h, m);
   }
   return done(h);
 });
@@ -624,13 +650,13 @@ static Register l4("l4_late_responses", "response error and PMP deny mid-gather 
     Instr g = indexed(false, false, 3, 1, 31, target - 10 * 64, 3, 1);
     lsum::Operands ops = h.random_operands(g);
     for (unsigned i = 0; i < 31; ++i) set_index(ops, g, i, i * 64);
-    h.vec(g, ops);
+    add(h, g, ops);
     g.form = Form::IdxOrd;
-    h.vec(g, ops);
+    add(h, g, ops);
   }
   Instr t = unit(false, 3, 64, err - 12 * 8, 3);
   t.fof = true;
-  h.vec(t);
+  add(h, t);
   return done(h);
 });
 
@@ -650,7 +676,7 @@ static Register l5("l5_coalesced_gather", "gathers of one line with permuted, re
         if (variant == 2) v = (i % 3) * 4;
         set_index(ops, g, i, v);
       }
-      h.vec(g, ops);
+      add(h, g, ops);
     }
   }
   return done(h);
@@ -665,7 +691,7 @@ static Register l6("l6_segment_unpack_rate", "segment loads and stores NF 8, EEW
   for (unsigned n = 0; n < 16; ++n) {
     Instr in = unit(n % 2 == 0, 2, 16, kVa + 0x1000 + (n / 2) * 0x200, 0);
     in.nf = 8;
-    h.vec(in);
+    add(h, in);
     fields += 128;
   }
   h.start();
@@ -681,10 +707,10 @@ static Register l7("l7_store_then_scalar_load", "vector store, then scalar loads
   h.knobs.scalar_p = 1;
   for (unsigned n = 0; n < 16; ++n) {
     uint64_t va = kVa + 0x8000 + n * 0x100;
-    h.vec(unit(true, 3, 32, va, 2));
+    add(h, unit(true, 3, 32, va, 2));
     h.scalar_load(pa_of(h, va + 8 * (n % 32)), 8);
     h.scalar_store(pa_of(h, va + 0x10), 8, h.rng.next());
-    h.vec(unit(false, 3, 32, va, 2));
+    add(h, unit(false, 3, 32, va, 2));
   }
   return done(h);
 });
@@ -700,7 +726,7 @@ static Register l8a("l8_wrap_dclear_above", "scatter with a wrapping field and a
   for (unsigned i = 0; i < 8; ++i) set_index(ops, s, i, 0x100 * i);
   set_index(ops, s, 3, 0xffc);
   set_index(ops, s, 4, kVa + 3 * 4096 + 0x1000);
-  h.vec(s, ops);
+  add(h, s, ops);
   return done(h);
 });
 
@@ -713,11 +739,11 @@ static Register l8b("l8_segment_store_fault", "stores faulting inside a segment,
   h.env.pages[lsum::vpn(kVa + 22 * 4096)].dirty = false;
   Instr s = unit(true, 2, 40, kVa + 17 * 4096 - 5 * 16 - 8, 0);
   s.nf = 4;
-  h.vec(s);
+  add(h, s);
   Instr p = strided(true, 3, 6, kVa + 21 * 4096 + 0x7f0 - 8 - 2 * 0x400, 0x400, 0);
   p.nf = 4;
-  h.vec(p);
-  h.vec(unit(true, 3, 64, kVa + 22 * 4096 - 0x100, 3));
+  add(h, p);
+  add(h, unit(true, 3, 64, kVa + 22 * 4096 - 0x100, 3));
   return done(h);
 });
 
@@ -731,7 +757,7 @@ static Register l9("l9_gather_index64_rate", "coalesced gather with 64-bit indic
     Instr g = indexed(false, false, 3, 3, 64, kVa + 0x1000 + n * 0x200, 3, 3);
     lsum::Operands ops = h.random_operands(g);
     for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, (i / 8) * 64 + (i % 8) * 8);
-    h.vec(g, ops);
+    add(h, g, ops);
     elements += 64;
   }
   h.start();
@@ -747,7 +773,7 @@ static bool unit_rate(uint64_t seed, uint64_t misalign, double target, const cha
   for (unsigned eew : {0u, 3u}) {
     for (bool store : {true, false}) {
       for (unsigned n = 0; n < 32; ++n) {
-        h.vec(unit(store, eew, 512 >> eew, kVa + 0x1000 + n * 512 + misalign, 3));
+        add(h, unit(store, eew, 512 >> eew, kVa + 0x1000 + n * 512 + misalign, 3));
         bytes += 512;
       }
     }
@@ -775,11 +801,11 @@ static Register l11("l11_tval_refetch", "PMP deny and response error on strided 
   for (uint64_t target : {hole, split - 4, err, err - 3}) {
     for (bool store : {false, true}) {
       if (target == err && store) continue;
-      h.vec(strided(store, 3, 10, target - 7 * 0x48, 0x48, 0));
+      add(h, strided(store, 3, 10, target - 7 * 0x48, 0x48, 0));
       Instr ix = indexed(store, store, 3, 2, 12, target - 0x1000, 0, 0);
       lsum::Operands ops = index_ops(h, ix, 0xf00, 8);
       set_index(ops, ix, 7, 0x1000);
-      h.vec(ix, ops);
+      add(h, ix, ops);
     }
   }
   return done(h);
@@ -818,12 +844,12 @@ static Register l13("l13_strided_rate_20", "strided and indexed loads, one line 
   uint64_t elements = 0;
   for (unsigned n = 0; n < 32; ++n) {
     if (n % 2) {
-      h.vec(strided(false, 3, 64, kVa + 0x1000 + n * 8, 128, 3));
+      add(h, strided(false, 3, 64, kVa + 0x1000 + n * 8, 128, 3));
     } else {
       Instr g = indexed(false, false, 3, 3, 64, kVa + 0x1000, 3, 3);
       lsum::Operands ops = h.random_operands(g);
       for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, i * 192 + n * 8);
-      h.vec(g, ops);
+      add(h, g, ops);
     }
     elements += 64;
   }
@@ -841,12 +867,12 @@ static Register l14("l14_element_rate_lmul8", "strided and indexed stores and lo
   for (unsigned n = 0; n < 32; ++n) {
     bool store = n % 4 < 2;
     if (n % 2) {
-      h.vec(strided(store, 3, 64, kVa + 0x1000 + n * 8, 128, 3));
+      add(h, strided(store, 3, 64, kVa + 0x1000 + n * 8, 128, 3));
     } else {
       Instr g = indexed(store, n % 8 == 0, 3, 3, 64, kVa + 0x1000, 3, 3);
       lsum::Operands ops = h.random_operands(g);
       for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, i * 192 + n * 8);
-      h.vec(g, ops);
+      add(h, g, ops);
     }
     elements += 64;
   }
@@ -861,11 +887,11 @@ static Register latency("latency_idle", "idle unit: first register write and fir
   Harness h("latency_idle", seed);
   world(h);
   ideal_ports(h, 6);
-  VecOp *ld = h.vec(unit(false, 3, 8, kVa + 0x1000, 0));
+  VecOp *ld = add(h, unit(false, 3, 8, kVa + 0x1000, 0));
   h.start();
   h.run_until([&] { return ld->retired || h.failed(); }, 2000);
   uint64_t load_lat = h.stats.first_write - ld->accept_cycle;
-  VecOp *st = h.vec(unit(true, 3, 8, kVa + 0x2000, 0));
+  VecOp *st = add(h, unit(true, 3, 8, kVa + 0x2000, 0));
   h.run_until([&] { return st->retired || h.failed(); }, 2000);
   uint64_t store_lat = h.stats.first_mem_store - st->commit_cycle;
   bool ok = h.finish();
@@ -884,6 +910,7 @@ static bool random_run(uint64_t seed, const char *name, double kill_p, unsigned 
   if (faults) hazards(h);
   busy_ports(h);
   h.knobs.kill_p = kill_p;
+  if (kill_p > 0) h.knobs.commit_p = 0.2;
   Mix mix;
   mix.faults = faults;
   random_program(h, mix);
@@ -903,7 +930,7 @@ static Register random_faults("random_faults", "random programs over faulting pa
                               [](uint64_t seed) { return random_run(seed, "random_faults", 0, 0, true); });
 
 static Register random_kill("random_kill", "random programs with kills, traps and faults",
-                            [](uint64_t seed) { return random_run(seed, "random_kill", 0.01, 0, true); });
+                            [](uint64_t seed) { return random_run(seed, "random_kill", 0.02, 0, true); });
 
 static Register random_reset("random_reset", "random programs with resets under traffic",
                              [](uint64_t seed) { return random_run(seed, "random_reset", 0.005, 2, true); });
