@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <random>
 #include <set>
@@ -250,6 +251,7 @@ class Harness {
 
   void advance_model();
   void dump() const;
+  void cover(const std::string &point) { ++covers_[point]; }
   void trace(const std::string &line) const;
   void evaluate(VecOp &v);
   void evaluate_scalar(ScalarOp &o);
@@ -322,7 +324,10 @@ class Harness {
   };
   Held held_cpl_, held_opreq_, held_rfwr_, held_elem_, held_mem_;
   uint64_t progress_ = 0;
+  std::map<std::string, uint64_t> covers_;
 };
+
+const std::vector<std::string> &cover_points();
 
 // tests
 using TestFn = std::function<bool(uint64_t seed)>;

@@ -77,6 +77,18 @@ std::string format(const char *fmt, ...) {
 
 }  // namespace
 
+const std::vector<std::string> &cover_points() {
+  static const std::vector<std::string> points = {
+      "unit_load", "unit_store", "strided_load", "strided_store", "indexed_unordered_load", "indexed_unordered_store",
+      "indexed_ordered_load", "indexed_ordered_store", "segment_load", "segment_store", "fof_trim", "fof_trap",
+      "fault_translation", "fault_pmp_first_part", "fault_pmp_second_part", "fault_response", "fault_wrap",
+      "outcome_flush", "kill_before_beat", "kill_after_beat", "kill_held_beat", "trap_kill", "commit_and_kill",
+      "group_split", "empty_last_beat", "straddle_result", "response_out_of_order", "loads_outstanding_16",
+      "memory_backpressure", "ordering_wait", "hold_rule_wait", "reset_in_traffic", "first_cycle_instruction",
+      "register_backpressure", "completion_backpressure", "operand_backpressure", "partial_row_write"};
+  return points;
+}
+
 std::vector<TestEntry> &registry() {
   static std::vector<TestEntry> r;
   return r;
@@ -214,7 +226,10 @@ void Harness::start(unsigned reset_cycles) {
 void Harness::reset(unsigned cycles) {
   // every transfer in flight is lost, the memory keeps the stores it accepted
   for (auto &v : vecs_) {
-    if (v->accepted && !v->retired && !v->killed) v->dropped = true;
+    if (v->accepted && !v->retired && !v->killed) {
+      v->dropped = true;
+      if (started_ && cycle > 0) cover("reset_in_traffic");
+    }
   }
   for (size_t p = 0; p < dispatch_; ++p) {
     ScalarOp *s = program_[p].scalar;
@@ -277,7 +292,7 @@ void Harness::step() {
   dut_->clk_i = 0;
   dut_->eval();
   ++cycle;
-  if (!in_reset_ && !idle() && cycle - progress_ > knobs.watchdog) {
+  if (!in_reset_ && (!idle() || offer_) && cycle - progress_ > knobs.watchdog) {
     fail(format("no transfer at any port for %" PRIu64 " cycles", knobs.watchdog));
     dump();
     progress_ = cycle;
@@ -312,6 +327,7 @@ bool Harness::finish() {
     size_t ev = eval_;
     fail(format("program did not drain: %zu of %zu operations checked, %zu dispatched", ev, program_.size(),
                 dispatch_));
+    dump();
   }
   run(20);
 
@@ -330,6 +346,7 @@ bool Harness::finish() {
   }
   if (bad) fail(format("%u memory bytes differ from the model", bad));
 
+  for (const std::string &p : cover_points()) std::printf("cover %s %" PRIu64 "\n", p.c_str(), covers_[p]);
   std::printf("%s: %" PRIu64 " cycles, %zu vector and %zu scalar operations, %" PRIu64 " line writes, %" PRIu64
               " line reads, %" PRIu64 " kills, %" PRIu64 " flushed\n",
               name.c_str(), cycle, vecs_.size(), scalars_.size(), mem_writes, mem_reads, kills, flushes);
@@ -497,6 +514,7 @@ void Harness::drive() {
       if (loads_[i].due <= cycle) due.push_back(i);
     if (!due.empty()) {
       size_t pick = knobs.mem_out_of_order ? due[rng.next() % due.size()] : due.front();
+      if (pick != 0) cover("response_out_of_order");
       rsp_ = loads_[pick];
       loads_.erase(loads_.begin() + long(pick));
       rsp_valid_ = true;
@@ -735,6 +753,8 @@ void Harness::apply_kill(VecOp *op) {
     if (v && v->in_flight() && v->accept_cycle < cycle) {
       v->killed = true;
       v->kill_cycle = cycle;
+      cover(v->first_offered ? "kill_after_beat" : "kill_before_beat");
+      if (held_elem_.valid && owner_[dut_->elem_tag_o] == v) cover("kill_held_beat");
     }
   }
   squash_after(at);
@@ -767,6 +787,7 @@ void Harness::core_scalar() {
       }
     }
     if (go) {
+      if (!s->store && cycle > s->ready_cycle + 4) cover("hold_rule_wait");
       s->performed = true;
       for (unsigned b = 0; b < s->size; ++b) {
         if (s->store) {
@@ -790,6 +811,7 @@ void Harness::update(const Sample &s) {
   if (sample_ready_first_cycle) {
     sample_ready_first_cycle = false;
     if (!s.instr_ready || s.instr_tag != 0) fail("instruction port not ready with tag 0 in the first cycle after reset");
+    if (offer_) cover("first_cycle_instruction");
   }
   instr_ready_seen = s.instr_ready;
   ord_pending_seen = s.ord_pending;
@@ -817,6 +839,8 @@ void Harness::update(const Sample &s) {
   }
   if (kill_now_) {
     trace(format("kill %u tag %u", kill_op_->id, kill_tag_));
+    if (commit_now_) cover("commit_and_kill");
+    if (!trap_kills_.empty() || kill_op_->retired) cover("trap_kill");
     apply_kill(kill_op_);
   }
   for (unsigned t = 0; t < 4; ++t) {
@@ -827,7 +851,10 @@ void Harness::update(const Sample &s) {
     if (v->in.store && v->accept_cycle + 1 == cycle && !pending)
       fail(format("ordering output of store tag %u did not rise after acceptance", t));
     if (v->in.store && !pending && v->accept_cycle + 1 < cycle) v->hold_done = true;
-    if ((ord_clear_ >> t) & 1) v->ord_seen = true;
+    if ((ord_clear_ >> t) & 1) {
+      if (!v->ord_seen && v->accept_cycle + 1 < cycle) cover("ordering_wait");
+      v->ord_seen = true;
+    }
   }
 
   // translation element port
@@ -900,6 +927,10 @@ void Harness::update(const Sample &s) {
   }
 
   // register file
+  if (s.rfwr_valid && !s.rfwr_ready) cover("register_backpressure");
+  if (s.cpl_valid && !s.cpl_ready) cover("completion_backpressure");
+  if (dut_->opdata_valid_i && !s.opdata_ready) cover("operand_backpressure");
+  if (s.rfwr_valid && s.rfwr_ready && s.rfwr_be != ~0ull) cover("partial_row_write");
   if (s.rfwr_valid && s.rfwr_ready) {
     register_write(s);
     moved = true;
@@ -921,6 +952,7 @@ void Harness::update(const Sample &s) {
     } else if (fresh) {
       mem_request(s, true);
     }
+    if (!s.mem_req_ready) cover("memory_backpressure");
   }
   if (rsp_valid_ && s.mem_rsp_ready) {
     trace(format("response lid %u%s", rsp_.lid, rsp_.err ? " error" : ""));
@@ -1014,6 +1046,7 @@ void Harness::beat(const Sample &s) {
     std::set<uint64_t> both = pages;
     both.insert(mine.begin(), mine.end());
     if (both.size() > 4) {
+      cover("group_split");
       groups_.push_back(g);
       op->groups_pending++;
       g = make_group();
@@ -1031,6 +1064,7 @@ void Harness::beat(const Sample &s) {
     op->groups_pending++;
   }
   if (s.elem_last) {
+    if (lanes.empty()) cover("empty_last_beat");
     op->last_beat = true;
     xcur_ = nullptr;
   }
@@ -1088,6 +1122,7 @@ void Harness::finalize(Group &g) {
     g.pa[i] = x1.pa;
     g.straddle[i] = straddle;
     g.pa2[i] = straddle ? x2.pa : 0;
+    if (straddle) cover("straddle_result");
     if (store) {
       set_dirty(lsum::vpn(va));
       if (straddle) set_dirty(lsum::vpn(va2));
@@ -1216,6 +1251,11 @@ void Harness::completion(const Sample &s) {
   if (op->cpl.outcome == lsum::Trap) {
     trap_kills_.push_back(op);
     squash_after(position(op));
+    for (const auto &v : vecs_)
+      if (v->in_flight() && position(v.get()) > position(op)) {
+        cover("trap_kill");
+        break;
+      }
   }
 }
 
@@ -1276,6 +1316,7 @@ void Harness::mem_request(const Sample &s, bool fresh) {
   l.err = env.error_line(base);
   l.due = cycle + rng.range(knobs.mem_lat_min, knobs.mem_lat_max);
   loads_.push_back(l);
+  if (loads_.size() + rsp_valid_ >= 16) cover("loads_outstanding_16");
 }
 
 // checks against the model, in program order
@@ -1318,6 +1359,21 @@ void Harness::evaluate_scalar(ScalarOp &o) {
 void Harness::evaluate(VecOp &v) {
   v.evaluated = true;
   if (v.unchecked) return;
+  static const char *forms[] = {"unit", "strided", "indexed_unordered", "indexed_ordered"};
+  cover(std::string(forms[unsigned(v.in.form)]) + (v.in.store ? "_store" : "_load"));
+  if (v.in.nf > 1) cover(v.in.store ? "segment_store" : "segment_load");
+  if (v.in.fof && v.cpl.outcome == lsum::Trim) cover("fof_trim");
+  if (v.in.fof && v.cpl.outcome == lsum::Trap) cover("fof_trap");
+  if (v.cpl.outcome == lsum::Flush) cover("outcome_flush");
+  if (v.plan.fault.valid && v.cpl == v.plan.record) {
+    switch (v.plan.fault.source) {
+      case lsum::Source::Translation: cover("fault_translation"); break;
+      case lsum::Source::Pmp: cover(v.plan.fault.part ? "fault_pmp_second_part" : "fault_pmp_first_part"); break;
+      case lsum::Source::Response: cover("fault_response"); break;
+      case lsum::Source::Wrap: cover("fault_wrap"); break;
+      default: break;
+    }
+  }
   Record want = v.plan.record;
   if (v.xflushed) want = Record{lsum::Flush, 0, 0, 0};
   if (!(v.cpl == want))
