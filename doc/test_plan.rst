@@ -448,3 +448,298 @@ The check fails when any of these holds:
   record, is unknown while its valid is high,
 - an instruction ends with an outcome other than Complete, or a fault record
   or the fence acknowledge does not arrive within 3,000 cycles.
+
+Vector load-store unit
+----------------------
+
+The vector load-store unit (``cvt_lsu_top``) is verified alone by a block
+testbench in ``dv/lsu_tb``. A thin wrapper, ``lsu_tb_top``, splits the port
+structs into plain fields, and a C++ harness drives every port from models of
+the block's neighbours. Expected values come from the transaction-level model
+in ``dv/lsu_model``, which is written from the load-store unit interface
+specification and the vector specification's chapter Vector Loads and Stores.
+Every test runs on a fixed seed, from a random initial state, with assertions
+on, and fails on a failed assertion, a mismatch, a protocol violation or a
+cycle with no transfer for 4,000 cycles while work is pending.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model takes one decoded instruction, its mask, index and store data
+registers, the old destination group, and a world of three maps: a page map
+that translates each 4 KiB virtual page or faults it for loads and stores,
+PMP deny ranges, and a set of lines whose every load returns an error. Faults
+are therefore fixed by the maps. A field part is PMP-denied when any of its
+bytes lies in a denied range, and a load part faults when its line is an error
+line.
+
+.. list-table:: Model results
+   :header-rows: 1
+   :widths: 24 76
+
+   * - result
+     - content
+   * - fields
+     - every active field with its segment, register row and byte, address,
+       and parts split at line boundaries, each with its physical address
+   * - reported fault
+     - the lowest faulting field over all sources, ordered by field and, in a
+       field, first part before second; within a part a wrapping field
+       first, then translation, PMP deny and response error
+   * - completion record
+     - Complete, Trap or Trim with cause, tval and the segment, by the
+       fault-only-first rule at segment granularity
+   * - fields sent
+     - the field indices the address generator must send: every active field,
+       or the page leaders of a unit-stride form, below a wrapping field
+   * - register bytes
+     - for a load, the value of every body byte of segments below the fault,
+       any value for body bytes at or above it, and no write to any other
+       byte
+   * - memory writes
+     - for a store, every byte of every field below the fault, in field
+       order, and the first part of a field whose second part is PMP-denied
+       as a byte that may be written
+   * - D pages
+     - the pages whose D a store must leave set, and those it may set, which
+       add the pages above a PMP deny up to the next translation fault
+
+Memory is sparse and byte-wide, and each byte holds a set of possible values,
+so a byte that a store may or may not have written is carried forward. A load
+checks each byte against the set, and the final memory is compared byte by
+byte.
+
+Port models
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - port
+     - model
+   * - instruction, commit, kill
+     - a core that dispatches a program of vector and scalar operations in
+       order, commits the oldest instruction only when every older one
+       retired without a trap or its trap was taken first, takes a trap by
+       killing every younger instruction, and kills at random
+   * - ordering
+     - the core raises ``ord_clear_i`` of an instruction once every older
+       scalar store performed; scalar loads wait for the hold rule on older
+       vector stores, scalar stores for every older instruction to retire
+   * - element, result, fault
+     - a translation model with Chaco-VTLB's port protocol: result groups in
+       element order with random latency and misses, split at more than four
+       pages, an empty group for an empty last beat at random, fault records
+       after the last group, fault-only-first trims, the trap flush window,
+       exact D setting and the tag reuse rule
+   * - memory request, response
+     - a data cache that accepts requests in order with back-pressure,
+       answers loads after random latency in any order, posts stores, and
+       answers every load of an error line with an error
+   * - PMP
+     - answers the range of the previous cycle from the deny ranges
+   * - operand request, data
+     - answers in request order three or more cycles later, with
+       back-pressure on both sides
+   * - register write, completion
+     - random back-pressure
+
+Checks
+~~~~~~
+
+Each completion record is compared with the model once every older operation
+in program order has been checked, so loads are checked against memory as it
+stood at their place in the program. The harness also checks, as the
+transfers happen:
+
+- every valid and ready output, and ``ord_pending_o``, is low in reset, and
+  the instruction port is ready with tag 0 in the first cycle after it,
+- a payload offered at a handshake output is held until its transfer,
+- tags follow ring order, and a tag is not reused by a first beat before the
+  record of its previous instruction,
+- beats keep the address generator obligations, carry the fields the model
+  expects at the expected addresses, and a store sends none before commit,
+- no first beat follows a kill before the records of the killed instructions
+  that offered a beat, and nothing new of a killed instruction is offered,
+- a completion record follows its translation record, and no register write
+  or beat of an instruction follows its completion record,
+- register writes touch body bytes only, each row at most once,
+- no memory request reaches a PMP-denied byte, writes only bytes that a store
+  in flight may write, and leaves only while the instruction's ordering
+  input has been high,
+- ``ord_pending_o`` rises after a store's acceptance, is high for every
+  accepted write, is low at its completion record, and is low for loads,
+- load identifiers are unique among outstanding loads, and PMP ranges lie
+  within one line.
+
+Tests
+~~~~~
+
+Every directed test runs on seed 1. ``random`` runs on seeds 1 to 12,
+``random_faults`` and ``random_kill`` on seeds 1 to 8, and ``random_reset`` on
+seeds 1 to 6. ``model_check`` checks the model alone against worked examples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - content
+   * - ``unit_stride``
+     - loads and stores of EEW 8 to 64, aligned, misaligned and across pages
+   * - ``strided``
+     - positive, negative, zero and page-sized strides
+   * - ``indexed_unordered``, ``indexed_ordered``
+     - every pair of index and data width, repeated indices, index values
+       that sign extension would get wrong
+   * - ``segments``
+     - unit-stride, strided and indexed segment forms, NF 2 to 8
+   * - ``fault_only_first``
+     - trims at segments above 0, traps in segment 0, element 0 masked off,
+       trims on a response error and a PMP deny
+   * - ``whole_register``, ``mask_load_store``
+     - the two forms as the dispatcher encodes them
+   * - ``masks_vstart``
+     - masks, vstart, evl 0, vstart at or above evl, all segments masked off
+   * - ``fault_translation``, ``fault_pmp``, ``fault_response``,
+       ``fault_wrap``
+     - each fault source on every form, second parts included
+   * - ``scalar_ordering``
+     - scalar stores before vector accesses, scalar loads after vector
+       stores
+   * - ``latency_idle``
+     - the load and store latency targets
+   * - ``random``, ``random_faults``
+     - random programs of every form with back-pressure at every port, the
+       second over faulting pages, PMP holes and error lines
+   * - ``random_kill``, ``random_reset``
+     - random programs with kills and traps, and with resets under traffic
+
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 36 54
+
+   * - finding
+     - test
+     - case
+   * - L1
+     - ``l1_killed_gather_flush``, ``l1_pmp_trap_before_record``
+     - a gather killed after its first beat whose slow walk traps, then a
+       committed store and a load; a load that traps on a PMP deny while a
+       later field walks slowly into a translation fault
+   * - L2
+     - ``l2_kill_unsent``, ``l2_kill_held_beat``, ``l2_no_active_field``
+     - a store waiting for commit and three loads killed before any beat; a
+       kill while the element port holds a beat; instructions with no
+       active field
+   * - L3
+     - ``l3_tag_reuse_in_flight``
+     - kills with operand data in flight and register writes held, gathers
+       that fault early with responses outstanding
+   * - L4
+     - ``l4_late_responses``
+     - response error and PMP deny mid-gather with responses up to 120
+       cycles late, and a trim
+   * - L5
+     - ``l5_coalesced_gather``
+     - gathers and scatters of one line with permuted, repeated and masked
+       indices
+   * - L6
+     - ``l6_segment_unpack_rate``
+     - NF 8, EEW 32 segment loads and stores, fields a cycle
+   * - L7
+     - ``l7_store_then_scalar_load``
+     - vector store, then scalar loads and stores on the same line
+   * - L8
+     - ``l8_wrap_dclear_above``, ``l8_segment_store_fault``
+     - a scatter with a wrapping field and a D-clear page above it; stores
+       faulting inside a segment, with D of every page compared
+   * - L9
+     - ``l9_gather_index64_rate``
+     - coalesced gathers with 64-bit indices, elements a cycle
+   * - L10
+     - ``l10_unit_rate_aligned``, ``l10_unit_rate_misaligned``
+     - unit-stride loads and stores over 16 KiB, aligned and misaligned by
+       3 bytes, bytes a cycle
+   * - L11
+     - ``l11_tval_refetch``
+     - PMP deny and response error on strided and indexed fields, and on
+       the second part of a split field
+   * - L12
+     - ``l12_reset_mid_traffic``
+     - reset in mid-traffic, then an instruction in the first cycle after it
+   * - L13
+     - ``l13_strided_rate_20``
+     - strided and indexed loads, every element in its own line, 20-cycle
+       memory, elements a cycle
+   * - L14
+     - ``l14_element_rate_lmul8``
+     - strided and indexed loads and stores at LMUL 8, elements a cycle
+
+The rate tests check the figures of the specification's targets with the
+testbench's translation model (eight cycles, always ready) in place of
+Chaco-VTLB, and print each figure. They are a block-level check. The targets
+themselves are measured with Chaco-VTLB connected, which this testbench does
+not do.
+
+Cover points
+~~~~~~~~~~~~
+
+Each run prints a count for every cover point, and the run script adds them
+up over all runs and lists the points that no run reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - cover point
+     - event
+   * - ``unit_load`` to ``indexed_ordered_store``
+     - an instruction of the form, load or store, checked against the model
+   * - ``segment_load``, ``segment_store``
+     - a segment instruction checked
+   * - ``fof_trim``, ``fof_trap``
+     - a fault-only-first load that trims, or traps
+   * - ``fault_translation``, ``fault_pmp_first_part``,
+       ``fault_pmp_second_part``, ``fault_response``, ``fault_wrap``
+     - a reported fault of the source, matching the model
+   * - ``outcome_flush``
+     - a completion record with outcome Flush
+   * - ``kill_before_beat``, ``kill_after_beat``, ``kill_held_beat``
+     - a kill of an instruction that offered no beat, that offered one, and
+       one whose beat is held by the element port
+   * - ``trap_kill``, ``commit_and_kill``
+     - a kill after a trap, and a commit and a kill in one cycle
+   * - ``group_split``, ``empty_last_beat``, ``straddle_result``
+     - a beat returned in several groups, an empty last beat, a result
+       across a page
+   * - ``response_out_of_order``, ``loads_outstanding_16``,
+       ``memory_backpressure``
+     - a load answered before an older one, 16 loads outstanding, a request
+       held by the data cache
+   * - ``ordering_wait``, ``hold_rule_wait``
+     - an instruction whose ordering input rose after its acceptance, a
+       scalar load held by the hold rule
+   * - ``reset_in_traffic``, ``first_cycle_instruction``
+     - a reset with instructions in flight, an instruction offered in the
+       first cycle after reset
+   * - ``register_backpressure``, ``completion_backpressure``,
+       ``operand_backpressure``, ``partial_row_write``
+     - back-pressure at each port, a register write with some bytes
+       disabled
+
+Running
+~~~~~~~
+
+``make -C dv/lsu_tb BUILD=<folder> VERILATOR=<simulator command>`` builds the
+testbench and the model check, and ``LSU_TB_BIN=<folder>
+dv/lsu_tb/run_tests.sh <jobs>`` runs every test, prints one PASS or FAIL line
+each and exits non-zero on a failure. A test named in
+``dv/lsu_tb/known_failures.txt`` (one test and its reason a line) is reported
+as a known issue and does not fail the run, and a listed test that passes is
+reported as such. Random tests are named with their seed (``random_kill.3``).
+Setting ``LSU_TB_TRACE`` prints every transfer of a run.
