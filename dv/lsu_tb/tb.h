@@ -8,6 +8,7 @@
 #include <memory>
 #include <random>
 #include <set>
+#include <unordered_set>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -34,6 +35,7 @@ struct Knobs {
   // core
   double instr_p = 0.8;
   double commit_p = 0.6;
+  bool eager_commit = false;  // targets: commit in the cycle after acceptance, nothing traps
   double kill_p = 0.0;
   double scalar_p = 0.5;
   double cpl_ready_p = 1.0;
@@ -83,6 +85,7 @@ struct VecOp {
   lsum::Operands ops;
   lsum::Plan plan;
   std::array<bool, lsum::kGroupBytes> body{};
+  std::unordered_set<uint64_t> read_bytes;
 
   // core side
   bool accepted = false;

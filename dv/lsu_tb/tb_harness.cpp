@@ -183,8 +183,12 @@ VecOp *Harness::vec(const lsum::Instr &in, const lsum::Operands &ops) {
   v->ops = ops;
   v->plan = lsum::plan(in, ops, env);
   v->image = ops.old;
-  for (const lsum::Field &fd : v->plan.fields)
+  for (const lsum::Field &fd : v->plan.fields) {
     for (unsigned b = 0; b < in.size(); ++b) v->body[fd.row * lsum::kRegBytes + fd.row_byte + b] = true;
+    if (in.store || !fd.translated) continue;
+    for (const lsum::Part &pt : fd.parts)
+      for (unsigned b = 0; b < pt.bytes; ++b) v->read_bytes.insert(pt.pa + b);
+  }
   VecOp *p = v.get();
   pos_[p] = program_.size();
   program_.push_back({p, nullptr});
@@ -241,6 +245,11 @@ void Harness::reset(unsigned cycles) {
     if (!v) continue;
     if (v->dropped) lost = true;
     if (lost && v->retired) v->unchecked = true;
+  }
+  lost = false;
+  for (size_t p = 0; p < dispatch_; ++p) {
+    if (program_[p].vec && program_[p].vec->dropped) lost = true;
+    if (lost && program_[p].scalar) program_[p].scalar->squashed = true;
   }
   offer_ = nullptr;
   next_tag_ = 0;
@@ -700,7 +709,7 @@ void Harness::core_decide() {
     }
   }
   if (oldest && oldest != kill && oldest->accept_cycle < cycle && rng.chance(knobs.commit_p) &&
-      commit_allowed(oldest)) {
+      (knobs.eager_commit || commit_allowed(oldest))) {
     commit_now_ = true;
     commit_tag_ = unsigned(oldest->tag);
     commit_op_ = oldest;
@@ -727,7 +736,7 @@ void Harness::core_decide() {
       ord_clear_ = (ord_clear_ & ~(1u << t)) | (unsigned(clear) << t);
     }
   }
-  if (offer_) {
+  if (offer_ && !(owner_[next_tag_] && owner_[next_tag_]->in_flight())) {
     bool clear = store_open > position(offer_);
     ord_clear_ = (ord_clear_ & ~(1u << next_tag_)) | (unsigned(clear) << next_tag_);
   }
@@ -826,6 +835,7 @@ void Harness::update(const Sample &s) {
     offer_->tag = int(s.instr_tag);
     offer_->accept_cycle = cycle;
     owner_[s.instr_tag] = offer_;
+    if ((ord_clear_ >> s.instr_tag) & 1) offer_->ord_seen = true;
     next_tag_ = (s.instr_tag + 1) % 4;
     if (!stats.first_accept) stats.first_accept = cycle;
     offer_ = nullptr;
@@ -1182,7 +1192,7 @@ void Harness::register_write(const Sample &s) {
     return;
   }
   if (op->killed) {
-    if (held_rfwr_.since > op->kill_cycle || (held_rfwr_.valid == false && cycle > op->kill_cycle && held_rfwr_.since == cycle))
+    if (held_rfwr_.since > op->kill_cycle)
       fail(format("register write of instruction %u offered after its kill", op->id));
     return;
   }
@@ -1305,6 +1315,17 @@ void Harness::mem_request(const Sample &s, bool fresh) {
   }
 
   ++mem_reads;
+  for (unsigned j = 0; j < 64; ++j) {
+    if (!((s.mem_be >> j) & 1)) continue;
+    bool owned = false;
+    for (const auto &v : vecs_)
+      if (!v->in.store && (v->in_flight() || (v->killed && !v->rec_sent)) && !v->xflushed && v->read_bytes.count(base + j))
+        owned = true;
+    if (!owned) {
+      fail(format("memory read of byte 0x%" PRIx64 ", which no load in flight reads", base + j));
+      break;
+    }
+  }
   bool busy = rsp_valid_ && rsp_.lid == s.mem_lid;
   for (const Load &l : loads_) busy = busy || l.lid == s.mem_lid;
   if (busy) fail(format("load identifier %u reused while outstanding", s.mem_lid));

@@ -59,6 +59,7 @@ void ideal_ports(Harness &h, unsigned mem_lat) {
   Knobs &k = h.knobs;
   k.instr_p = 1;
   k.commit_p = 1;
+  k.eager_commit = true;
   k.scalar_p = 1;
   k.xlate_lat_min = k.xlate_lat_max = 8;
   k.record_delay_max = 0;
@@ -895,11 +896,9 @@ static Register latency("latency_idle", "idle unit: first register write and fir
   h.run_until([&] { return st->retired || h.failed(); }, 2000);
   uint64_t store_lat = h.stats.first_mem_store - st->commit_cycle;
   bool ok = h.finish();
-  bool a = figure("load_latency_cycles_within", double(26 - int64_t(load_lat)), 0);
-  bool b = figure("store_latency_cycles_within", double(16 - int64_t(store_lat)), 0);
-  std::printf("load latency %" PRIu64 " cycles (at most 26), store latency %" PRIu64 " cycles (at most 16)\n", load_lat,
-              store_lat);
-  return ok && a && b;
+  std::printf("figure load_latency %" PRIu64 " cycles (target at most 26, 6-cycle memory)\n", load_lat);
+  std::printf("figure store_latency %" PRIu64 " cycles (target at most 16)\n", store_lat);
+  return ok && load_lat <= 26 && store_lat <= 16;
 });
 
 // random traffic
