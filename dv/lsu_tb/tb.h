@@ -104,6 +104,7 @@ struct VecOp {
   lsum::Record cpl;
   bool hold_done = false;
   bool ord_seen = false;
+  uint64_t ord_seen_cycle = 0;
   bool evaluated = false;
 
   // register writes
@@ -238,6 +239,8 @@ class Harness {
 
   void core_decide();
   void core_scalar();
+  void dispatch_scalars();
+  void check_ready_paths();
   bool commit_allowed(const VecOp *op) const;
   bool settled(const VecOp *older, uint64_t entered, bool same_cycle) const;
   void apply_kill(VecOp *op);

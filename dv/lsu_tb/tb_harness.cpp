@@ -276,6 +276,7 @@ void Harness::reset(unsigned cycles) {
   in_reset_ = true;
   for (unsigned c = 0; c < cycles; ++c) step();
   in_reset_ = false;
+  dispatch_scalars();
   advance_model();
   for (const auto &kv : mem_) model_mem_.settle(kv.first, kv.second);
   for (const auto &kv : model_mem_.touched())
@@ -285,10 +286,33 @@ void Harness::reset(unsigned cycles) {
   progress_ = cycle;
 }
 
+// every ready output must hold when the valid input of its port flips
+void Harness::check_ready_paths() {
+  auto *d = dut_.get();
+  uint8_t before[5] = {d->instr_ready_o, d->opdata_ready_o, d->result_ready_o, d->fault_ready_o, d->mem_rsp_ready_o};
+  d->instr_valid_i ^= 1;
+  d->opdata_valid_i ^= 1;
+  d->result_valid_i ^= 1;
+  d->fault_valid_i ^= 1;
+  d->mem_rsp_valid_i ^= 1;
+  d->eval();
+  uint8_t after[5] = {d->instr_ready_o, d->opdata_ready_o, d->result_ready_o, d->fault_ready_o, d->mem_rsp_ready_o};
+  static const char *names[5] = {"instruction", "operand data", "result", "fault", "memory response"};
+  for (int i = 0; i < 5; ++i)
+    if (before[i] != after[i]) fail(format("%s ready depends on its valid input", names[i]));
+  d->instr_valid_i ^= 1;
+  d->opdata_valid_i ^= 1;
+  d->result_valid_i ^= 1;
+  d->fault_valid_i ^= 1;
+  d->mem_rsp_valid_i ^= 1;
+  d->eval();
+}
+
 void Harness::step() {
   drive();
   dut_->clk_i = 0;
   dut_->eval();
+  if (!in_reset_ && (cycle & 7) == 0) check_ready_paths();
   Sample s;
   sample(s);
   dut_->clk_i = 1;
@@ -771,7 +795,7 @@ void Harness::apply_kill(VecOp *op) {
 
 void Harness::kill_now(VecOp *op) { forced_kill_ = op; }
 
-void Harness::core_scalar() {
+void Harness::dispatch_scalars() {
   while (dispatch_ < program_.size() && program_[dispatch_].scalar) {
     ScalarOp *s = program_[dispatch_].scalar;
     s->dispatched = true;
@@ -779,6 +803,10 @@ void Harness::core_scalar() {
     s->ready_cycle = cycle + rng.range(0, 6);
     ++dispatch_;
   }
+}
+
+void Harness::core_scalar() {
+  dispatch_scalars();
   bool older_store_open = false;
   for (size_t p = 0; p < dispatch_; ++p) {
     const Op &o = program_[p];
@@ -835,7 +863,10 @@ void Harness::update(const Sample &s) {
     offer_->tag = int(s.instr_tag);
     offer_->accept_cycle = cycle;
     owner_[s.instr_tag] = offer_;
-    if ((ord_clear_ >> s.instr_tag) & 1) offer_->ord_seen = true;
+    if ((ord_clear_ >> s.instr_tag) & 1) {
+      offer_->ord_seen = true;
+      offer_->ord_seen_cycle = cycle;
+    }
     next_tag_ = (s.instr_tag + 1) % 4;
     if (!stats.first_accept) stats.first_accept = cycle;
     offer_ = nullptr;
@@ -861,9 +892,10 @@ void Harness::update(const Sample &s) {
     if (v->in.store && v->accept_cycle + 1 == cycle && !pending)
       fail(format("ordering output of store tag %u did not rise after acceptance", t));
     if (v->in.store && !pending && v->accept_cycle + 1 < cycle) v->hold_done = true;
-    if ((ord_clear_ >> t) & 1) {
-      if (!v->ord_seen && v->accept_cycle + 1 < cycle) cover("ordering_wait");
+    if (((ord_clear_ >> t) & 1) && !v->ord_seen) {
+      if (v->accept_cycle + 1 < cycle) cover("ordering_wait");
       v->ord_seen = true;
+      v->ord_seen_cycle = cycle;
     }
   }
 
@@ -1276,7 +1308,7 @@ void Harness::mem_request(const Sample &s, bool fresh) {
     bool older_busy = false;
     for (const auto &v : vecs_) {
       if (!v->in_flight()) continue;
-      if (!v->ord_seen) {
+      if (!v->ord_seen || v->ord_seen_cycle >= cycle) {
         waiting = v.get();
         break;
       }
