@@ -36,6 +36,30 @@ void unit_stride() {
   expect(p.fields[1].row_byte == 4 && p.fields[1].parts[0].pa == 0x81000, "unit: field 1 address");
 }
 
+void page_leaders() {
+  Env env;
+  env.map(0x1000, 0x9000, 3);
+  Operands ops;
+  Instr in;
+  in.eew = 3;
+  in.emul = 3;
+  in.evl = 64;
+  in.base = 0x1ffc;
+  Plan p = plan(in, ops, env);
+  expect(p.sent.size() == 1 && p.sent[0] == 0, "leaders: field 0 leads both pages");
+  in.masked = true;
+  ops.mask.fill(0xff);
+  ops.mask[0] = 0xfe;
+  p = plan(in, ops, env);
+  expect(p.sent.size() == 1 && p.sent[0] == 1, "leaders: field 1 leads the upper page, the lower has none");
+  in.evl = 512;
+  in.eew = 0;
+  in.masked = false;
+  in.base = 0x1f00;
+  p = plan(in, ops, env);
+  expect(p.sent.size() == 2 && p.sent[1] == 0x100, "leaders: byte run over two pages");
+}
+
 void strided_negative() {
   Env env = flat();
   Operands ops;
@@ -132,6 +156,7 @@ void response_error() {
 
 int main() {
   unit_stride();
+  page_leaders();
   strided_negative();
   indexed_zero_extend();
   segment_fault();

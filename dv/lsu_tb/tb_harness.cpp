@@ -732,7 +732,7 @@ void Harness::core_decide() {
       break;
     }
   }
-  if (oldest && oldest != kill && oldest->accept_cycle < cycle && rng.chance(knobs.commit_p) &&
+  if (oldest && oldest != kill && oldest->accept_cycle < cycle && !oldest->cpl_offered && rng.chance(knobs.commit_p) &&
       (knobs.eager_commit || commit_allowed(oldest))) {
     commit_now_ = true;
     commit_tag_ = unsigned(oldest->tag);
