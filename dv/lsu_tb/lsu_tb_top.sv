@@ -123,6 +123,29 @@ module lsu_tb_top
   lsu_mem_rsp_t mem_rsp;
   lsu_pmp_req_t pmp;
 
+  // lanes, one generate block each so every index is a constant
+  result_lane_t [7:0]        result_lanes;
+  logic         [7:0]        elem_active;
+  logic         [8*64-1:0]   elem_va;
+  logic         [8*IdxW-1:0] elem_idx;
+
+  for (genvar i = 0; i < 8; i++) begin : g_lane
+    always_comb begin
+      result_lanes[i]          = '0;
+      result_lanes[i].valid    = result_lane_valid_i[i];
+      result_lanes[i].idx      = result_idx_i[i*IdxW+:IdxW];
+      result_lanes[i].squash   = result_squash_i[i];
+      result_lanes[i].pa       = result_pa_i[i*PaW_+:PaW_];
+      result_lanes[i].psize    = pgsize_e'(result_psize_i[i*PsW+:PsW]);
+      result_lanes[i].straddle = result_straddle_i[i];
+      result_lanes[i].pa2      = result_pa2_i[i*PaW_+:PaW_];
+      result_lanes[i].psize2   = pgsize_e'(result_psize2_i[i*PsW+:PsW]);
+    end
+    assign elem_active[i]         = elem.lane[i].active;
+    assign elem_va[i*64+:64]      = elem.lane[i].va;
+    assign elem_idx[i*IdxW+:IdxW] = elem.lane[i].idx;
+  end
+
   // inputs into structs
   always_comb begin
     instr          = '0;
@@ -144,16 +167,7 @@ module lsu_tb_top
 
     result         = '0;
     result.tag     = tag_t'(result_tag_i);
-    for (int i = 0; i < 8; i++) begin
-      result.lane[3'(i)].valid    = result_lane_valid_i[i];
-      result.lane[3'(i)].idx      = result_idx_i[i*IdxW+:IdxW];
-      result.lane[3'(i)].squash   = result_squash_i[i];
-      result.lane[3'(i)].pa       = result_pa_i[i*PaW_+:PaW_];
-      result.lane[3'(i)].psize    = pgsize_e'(result_psize_i[i*PsW+:PsW]);
-      result.lane[3'(i)].straddle = result_straddle_i[i];
-      result.lane[3'(i)].pa2      = result_pa2_i[i*PaW_+:PaW_];
-      result.lane[3'(i)].psize2   = pgsize_e'(result_psize2_i[i*PsW+:PsW]);
-    end
+    result.lane    = result_lanes;
 
     fault         = '0;
     fault.tag     = tag_t'(fault_tag_i);
@@ -189,11 +203,9 @@ module lsu_tb_top
     elem_fof_o      = elem.fof;
     elem_size_o     = 2'(elem.size);
     elem_last_o     = elem.last;
-    for (int i = 0; i < 8; i++) begin
-      elem_active_o[i]         = elem.lane[3'(i)].active;
-      elem_va_o[i*64+:64]      = elem.lane[3'(i)].va;
-      elem_idx_o[i*IdxW+:IdxW] = elem.lane[3'(i)].idx;
-    end
+    elem_active_o   = elem_active;
+    elem_va_o       = elem_va;
+    elem_idx_o      = elem_idx;
 
     mem_req_store_o = mem_req.store;
     mem_req_line_o  = mem_req.line;
