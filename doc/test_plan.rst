@@ -577,8 +577,8 @@ Tests
 ~~~~~
 
 Every directed test runs on seed 1. ``random`` runs on seeds 1 to 12,
-``random_faults`` and ``random_kill`` on seeds 1 to 8, and ``random_reset`` on
-seeds 1 to 6. ``model_check`` checks the model alone against worked examples.
+``random_faults`` and ``random_kill`` on seeds 1 to 8, and ``random_eager`` and
+``random_reset`` on seeds 1 to 6. ``model_check`` checks the model alone against worked examples.
 
 .. list-table::
    :header-rows: 1
@@ -613,6 +613,10 @@ seeds 1 to 6. ``model_check`` checks the model alone against worked examples.
    * - ``random``, ``random_faults``
      - random programs of every form with back-pressure at every port, the
        second over faulting pages, PMP holes and error lines
+   * - ``random_eager``
+     - random programs over faults in which the core commits every
+       instruction in the cycle after its acceptance, so a committed store
+       behind a trap is performed or flushed
    * - ``random_kill``, ``random_reset``
      - random programs with kills and traps, and with resets under traffic
 

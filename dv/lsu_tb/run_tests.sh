@@ -21,6 +21,7 @@ if [ ! -f "$known" ]; then echo "FAIL $known is missing"; exit 1; fi
   for t in $names; do echo "$t $t 1"; done
   for seed in $(seq 1 12); do echo "random.$seed random $seed"; done
   for seed in $(seq 1 8); do echo "random_faults.$seed random_faults $seed"; done
+  for seed in $(seq 1 6); do echo "random_eager.$seed random_eager $seed"; done
   for seed in $(seq 1 8); do echo "random_kill.$seed random_kill $seed"; done
   for seed in $(seq 1 6); do echo "random_reset.$seed random_reset $seed"; done
 } > "$list" || exit 1

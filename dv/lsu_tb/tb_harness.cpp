@@ -704,7 +704,7 @@ void Harness::core_decide() {
     trap_kills_.pop_front();
     for (size_t p = at + 1; p < program_.size() && !kill; ++p) {
       VecOp *v = program_[p].vec;
-      if (v && v->in_flight() && v->accept_cycle < cycle) kill = v;
+      if (v && v->in_flight() && v->accept_cycle < cycle && !v->committed) kill = v;
     }
   }
   if (!kill && forced_kill_) {
@@ -1435,7 +1435,7 @@ void Harness::evaluate(VecOp &v) {
   if (v.xflushed) {
     if (v.flushed_by && v.flushed_by->killed)
       fail(format("instruction %u flushed in the name of killed instruction %u", v.id, v.flushed_by->id));
-    if (v.committed) fail(format("committed instruction %u flushed", v.id));
+    if (v.committed && !knobs.eager_commit) fail(format("committed instruction %u flushed", v.id));
     return;
   }
   if (v.cpl.outcome == lsum::Flush) return;

@@ -903,12 +903,14 @@ static Register latency("latency_idle", "idle unit: first register write and fir
 
 // random traffic
 
-static bool random_run(uint64_t seed, const char *name, double kill_p, unsigned resets, bool faults) {
+static bool random_run(uint64_t seed, const char *name, double kill_p, unsigned resets, bool faults,
+                       bool eager = false) {
   Harness h(name, seed);
   world(h);
   if (faults) hazards(h);
   busy_ports(h);
   h.knobs.kill_p = kill_p;
+  h.knobs.eager_commit = eager;
   if (kill_p > 0) h.knobs.commit_p = 0.2;
   Mix mix;
   mix.faults = faults;
@@ -927,6 +929,9 @@ static Register random_clean("random", "random programs of every form with back-
 
 static Register random_faults("random_faults", "random programs over faulting pages, PMP holes and error lines",
                               [](uint64_t seed) { return random_run(seed, "random_faults", 0, 0, true); });
+
+static Register random_eager("random_eager", "random programs over faults with every instruction committed at once",
+                             [](uint64_t seed) { return random_run(seed, "random_eager", 0, 0, true, true); });
 
 static Register random_kill("random_kill", "random programs with kills, traps and faults",
                             [](uint64_t seed) { return random_run(seed, "random_kill", 0.02, 0, true); });
