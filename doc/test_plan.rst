@@ -654,7 +654,8 @@ Design review cases
        indices
    * - L6
      - ``l6_segment_unpack_rate``
-     - NF 8, EEW 32 segment loads and stores, fields a cycle
+     - unit-stride segment loads and stores of NF 2, 3, 4 and 8 and EEW 8
+       and 32, fields a cycle for each
    * - L7
      - ``l7_store_then_scalar_load``
      - vector store, then scalar loads and stores on the same line
@@ -686,7 +687,8 @@ Design review cases
 
 The rate tests check the figures of the specification's targets with the
 testbench's translation model (eight cycles, always ready) in place of
-Chaco-VTLB, and print each figure. They are a block-level check. The targets
+Chaco-VTLB, one run for each width, form and direction, and print each
+figure. They are a block-level check. The targets
 themselves are measured with Chaco-VTLB connected, which this testbench does
 not do.
 

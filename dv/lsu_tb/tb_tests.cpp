@@ -1,5 +1,7 @@
 #include <cinttypes>
 #include <cstdio>
+#include <functional>
+#include <string>
 
 #include "tb.h"
 
@@ -219,6 +221,17 @@ double rate(const Harness &h, uint64_t amount) {
 bool figure(const char *what, double got, double target) {
   std::printf("figure %s %.2f (target %.2f, measured with the testbench translation model)\n", what, got, target);
   return got >= target;
+}
+
+// one target run on ideal ports; build returns the amount moved
+bool rate_run(uint64_t seed, const std::string &tag, unsigned mem_lat, double target,
+              const std::function<uint64_t(Harness &)> &build) {
+  Harness h(tag, seed);
+  world(h);
+  ideal_ports(h, mem_lat);
+  uint64_t amount = build(h);
+  bool ok = h.finish();
+  return figure(tag.c_str(), rate(h, amount), target) && ok;
 }
 
 }  // namespace
@@ -683,21 +696,29 @@ static Register l5("l5_coalesced_gather", "gathers of one line with permuted, re
   return done(h);
 });
 
-static Register l6("l6_segment_unpack_rate", "segment loads and stores NF 8, EEW 32: data and fields a cycle",
+static Register l6("l6_segment_unpack_rate", "segment loads and stores, NF 2, 3, 4 and 8, EEW 8 and 32: fields a cycle",
                    [](uint64_t seed) {
-  Harness h("l6_segment_unpack_rate", seed);
-  world(h);
-  ideal_ports(h, 6);
-  uint64_t fields = 0;
-  for (unsigned n = 0; n < 16; ++n) {
-    Instr in = unit(n % 2 == 0, 2, 16, kVa + 0x1000 + (n / 2) * 0x200, 0);
-    in.nf = 8;
-    add(h, in);
-    fields += 128;
+  bool ok = true;
+  for (unsigned nf : {2u, 3u, 4u, 8u}) {
+    for (unsigned eew : {0u, 2u}) {
+      for (bool store : {false, true}) {
+        std::string tag = "segment_nf" + std::to_string(nf) + "_eew" + std::to_string(8 << eew) +
+                          (store ? "_store" : "_load");
+        ok = rate_run(seed, tag, 6, 7.0, [&](Harness &h) {
+          uint64_t fields = 0;
+          for (unsigned n = 0; fields < 1024; ++n) {
+            Instr in = unit(store, eew, 0, kVa + 0x1000 + (n % 8) * 0x400, nf == 2 ? 2 : nf <= 4 ? 1 : 0);
+            in.nf = nf;
+            in.evl = vlmax(in);
+            h.vec(in);
+            fields += in.evl * nf;
+          }
+          return fields;
+        }) && ok;
+      }
+    }
   }
-  h.start();
-  bool ok = h.finish();
-  return figure("segment_fields_per_cycle", rate(h, fields), 7.0) && ok;
+  return ok;
 });
 
 static Register l7("l7_store_then_scalar_load", "vector store, then scalar loads and stores on the same line",
@@ -750,38 +771,29 @@ static Register l8b("l8_segment_store_fault", "stores faulting inside a segment,
 
 static Register l9("l9_gather_index64_rate", "coalesced gather with 64-bit indices: elements a cycle",
                    [](uint64_t seed) {
-  Harness h("l9_gather_index64_rate", seed);
-  world(h);
-  ideal_ports(h, 6);
-  uint64_t elements = 0;
-  for (unsigned n = 0; n < 32; ++n) {
-    Instr g = indexed(false, false, 3, 3, 64, kVa + 0x1000 + n * 0x200, 3, 3);
-    lsum::Operands ops = h.random_operands(g);
-    for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, (i / 8) * 64 + (i % 8) * 8);
-    add(h, g, ops);
-    elements += 64;
-  }
-  h.start();
-  bool ok = h.finish();
-  return figure("coalesced_gather_elements_per_cycle", rate(h, elements), 6.0) && ok;
+  return rate_run(seed, "coalesced_gather", 6, 6.0, [](Harness &h) {
+    for (unsigned n = 0; n < 32; ++n) {
+      Instr g = indexed(false, false, 3, 3, 64, kVa + 0x1000 + n * 0x200, 3, 3);
+      lsum::Operands ops = h.random_operands(g);
+      for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, (i / 8) * 64 + (i % 8) * 8);
+      h.vec(g, ops);
+    }
+    return uint64_t(32 * 64);
+  });
 });
 
-static bool unit_rate(uint64_t seed, uint64_t misalign, double target, const char *tag) {
-  Harness h(tag, seed);
-  world(h);
-  ideal_ports(h, 6);
-  uint64_t bytes = 0;
+static bool unit_rate(uint64_t seed, uint64_t misalign, double target, const char *name) {
+  bool ok = true;
   for (unsigned eew : {0u, 3u}) {
-    for (bool store : {true, false}) {
-      for (unsigned n = 0; n < 32; ++n) {
-        add(h, unit(store, eew, 512 >> eew, kVa + 0x1000 + n * 512 + misalign, 3));
-        bytes += 512;
-      }
+    for (bool store : {false, true}) {
+      std::string tag = std::string(name) + "_eew" + std::to_string(8 << eew) + (store ? "_store" : "_load");
+      ok = rate_run(seed, tag, 6, target, [&](Harness &h) {
+        for (unsigned n = 0; n < 32; ++n) h.vec(unit(store, eew, 512 >> eew, kVa + 0x1000 + n * 512 + misalign, 3));
+        return uint64_t(32 * 512);
+      }) && ok;
     }
   }
-  h.start();
-  bool ok = h.finish();
-  return figure(tag, rate(h, bytes), target) && ok;
+  return ok;
 }
 
 static Register l10a("l10_unit_rate_aligned", "unit-stride loads and stores over 16 KiB, line-aligned: bytes a cycle",
@@ -837,50 +849,36 @@ static Register l12("l12_reset_mid_traffic", "reset in mid-traffic, then an inst
   return done(h);
 });
 
-static Register l13("l13_strided_rate_20", "strided and indexed loads, one line each, 20-cycle memory: elements a cycle",
-                    [](uint64_t seed) {
-  Harness h("l13_strided_rate_20", seed);
-  world(h);
-  ideal_ports(h, 20);
-  uint64_t elements = 0;
-  for (unsigned n = 0; n < 32; ++n) {
-    if (n % 2) {
-      add(h, strided(false, 3, 64, kVa + 0x1000 + n * 8, 128, 3));
-    } else {
-      Instr g = indexed(false, false, 3, 3, 64, kVa + 0x1000, 3, 3);
-      lsum::Operands ops = h.random_operands(g);
-      for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, i * 192 + n * 8);
-      add(h, g, ops);
+static bool element_rate(uint64_t seed, const char *name, bool stores) {
+  bool ok = true;
+  for (bool store : {false, true}) {
+    if (store && !stores) continue;
+    for (Form form : {Form::Strided, Form::IdxUnord, Form::IdxOrd}) {
+      static const char *forms[] = {"", "_strided", "_unordered", "_ordered"};
+      std::string tag = std::string(name) + forms[unsigned(form)] + (store ? "_store" : "_load");
+      ok = rate_run(seed, tag, 20, 0.9, [&](Harness &h) {
+        for (unsigned n = 0; n < 32; ++n) {
+          if (form == Form::Strided) {
+            h.vec(strided(store, 3, 64, kVa + 0x1000 + n * 8, 128, 3));
+            continue;
+          }
+          Instr g = indexed(store, form == Form::IdxOrd, 3, 3, 64, kVa + 0x1000, 3, 3);
+          lsum::Operands ops = h.random_operands(g);
+          for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, i * 192 + n * 8);
+          h.vec(g, ops);
+        }
+        return uint64_t(32 * 64);
+      }) && ok;
     }
-    elements += 64;
   }
-  h.start();
-  bool ok = h.finish();
-  return figure("element_loads_per_cycle_20", rate(h, elements), 0.9) && ok;
-});
+  return ok;
+}
 
-static Register l14("l14_element_rate_lmul8", "strided and indexed stores and loads at LMUL 8: elements a cycle",
-                    [](uint64_t seed) {
-  Harness h("l14_element_rate_lmul8", seed);
-  world(h);
-  ideal_ports(h, 20);
-  uint64_t elements = 0;
-  for (unsigned n = 0; n < 32; ++n) {
-    bool store = n % 4 < 2;
-    if (n % 2) {
-      add(h, strided(store, 3, 64, kVa + 0x1000 + n * 8, 128, 3));
-    } else {
-      Instr g = indexed(store, n % 8 == 0, 3, 3, 64, kVa + 0x1000, 3, 3);
-      lsum::Operands ops = h.random_operands(g);
-      for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, i * 192 + n * 8);
-      add(h, g, ops);
-    }
-    elements += 64;
-  }
-  h.start();
-  bool ok = h.finish();
-  return figure("element_accesses_per_cycle_20", rate(h, elements), 0.9) && ok;
-});
+static Register l13("l13_strided_rate_20", "strided and indexed loads, one line each, 20-cycle memory: elements a cycle",
+                    [](uint64_t seed) { return element_rate(seed, "element_load_rate", false); });
+
+static Register l14("l14_element_rate_lmul8", "strided and indexed loads and stores at LMUL 8: elements a cycle",
+                    [](uint64_t seed) { return element_rate(seed, "element_rate", true); });
 
 // latency targets
 
