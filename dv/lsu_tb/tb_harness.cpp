@@ -137,7 +137,10 @@ Harness::Harness(const std::string &test_name, uint64_t seed)
   dut_ = std::make_unique<Vlsu_tb_top>(ctxp_.get(), "tb");
   if (sizeof(dut_->result_pa_i) != 8 * kPaW / 8 || sizeof(dut_->elem_idx_o) != 12)
     fail("port widths differ from the ones the testbench packs");
+  // the reset must fall to reach flops that start from random values
   dut_->clk_i = 0;
+  dut_->rst_ni = 1;
+  dut_->eval();
   dut_->rst_ni = 0;
   dut_->eval();
 }
