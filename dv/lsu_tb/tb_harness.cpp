@@ -719,6 +719,8 @@ void Harness::core_decide() {
     std::vector<VecOp *> cand;
     for (auto &v : vecs_)
       if (v->in_flight() && !v->committed && v->accept_cycle < cycle) cand.push_back(v.get());
+    // half of the kills spare the oldest, so a commit can meet a kill
+    if (cand.size() > 1 && rng.chance(0.5)) cand.erase(cand.begin());
     if (!cand.empty()) kill = cand[rng.next() % cand.size()];
   }
   if (kill) {
@@ -1354,7 +1356,8 @@ void Harness::mem_request(const Sample &s, bool fresh) {
     if (!((s.mem_be >> j) & 1)) continue;
     bool owned = false;
     for (const auto &v : vecs_)
-      if (!v->in.store && (v->in_flight() || (v->killed && !v->rec_sent)) && !v->xflushed && v->read_bytes.count(base + j))
+      if (!v->in.store && (v->in_flight() || (v->killed && held_mem_.since <= v->kill_cycle)) && !v->xflushed &&
+          v->read_bytes.count(base + j))
         owned = true;
     if (!owned) {
       fail(format("memory read of byte 0x%" PRIx64 ", which no load in flight reads", base + j));
@@ -1436,8 +1439,9 @@ void Harness::evaluate(VecOp &v) {
     fail(format("instruction %u (%s): completion %s, model %s", v.id, v.in.text().c_str(), v.cpl.text().c_str(),
                 want.text().c_str()));
   if (v.xflushed) {
-    if (v.flushed_by && v.flushed_by->killed)
-      fail(format("instruction %u flushed in the name of killed instruction %u", v.id, v.flushed_by->id));
+    if (v.flushed_by && v.flushed_by->killed && v.flushed_by->kill_cycle < v.first_beat_cycle)
+      fail(format("instruction %u flushed in the name of instruction %u, killed before its first beat", v.id,
+                  v.flushed_by->id));
     if (v.committed && !knobs.eager_commit) fail(format("committed instruction %u flushed", v.id));
     return;
   }

@@ -32,6 +32,7 @@ void hazards(Harness &h) {
   h.env.pages[lsum::vpn(kVa + 12 * 4096)].dirty = false;
   h.env.pmp_deny.push_back({pa_of(h, kVa + 6 * 4096 + 0x200), pa_of(h, kVa + 6 * 4096 + 0x210)});
   h.env.pmp_deny.push_back({pa_of(h, kVa + 21 * 4096 + 0x7f0), pa_of(h, kVa + 21 * 4096 + 0x7f1)});
+  h.env.pmp_deny.push_back({pa_of(h, kVa + 22 * 4096 + 0x400), pa_of(h, kVa + 22 * 4096 + 0x402)});
   h.env.error_lines.insert(pa_of(h, kVa + 14 * 4096 + 0x340) / 64);
   h.env.error_lines.insert(pa_of(h, kVa + 29 * 4096 + 0xfc0) / 64);
 }
@@ -461,6 +462,8 @@ static Register faults_pmp("fault_pmp", "PMP denies on every form, first and sec
     Instr seg = strided(store, 1, 8, hole - 0x40, 0x10, 0);
     seg.nf = 4;
     add(h, seg);
+    add(h, unit(store, 3, 16, kVa + 22 * 4096 + 0x400 - 0x44, 1));
+    add(h, strided(store, 2, 8, kVa + 22 * 4096 + 0x400 - 0x2 - 3 * 0x30, 0x30, 0));
   }
   return done(h);
 });
