@@ -576,9 +576,10 @@ transfers happen:
 Tests
 ~~~~~
 
-Every directed test runs on seed 1. ``random`` runs on seeds 1 to 12,
-``random_faults`` and ``random_kill`` on seeds 1 to 8, and ``random_eager`` and
-``random_reset`` on seeds 1 to 6. ``model_check`` checks the model alone against worked examples.
+Every directed test runs on seed 1. ``random``, ``random_faults`` and
+``random_kill`` run on seeds 1 to 40, ``random_eager`` and ``random_reset`` on
+seeds 1 to 24, and ``random_long`` on seeds 1 to 8. A random program holds 300
+operations, about a quarter of them scalar, and ``random_long`` holds 3,000. ``model_check`` checks the model alone against worked examples.
 
 .. list-table::
    :header-rows: 1
@@ -618,7 +619,11 @@ Every directed test runs on seed 1. ``random`` runs on seeds 1 to 12,
        instruction in the cycle after its acceptance, so a committed store
        behind a trap is performed or flushed
    * - ``random_kill``, ``random_reset``
-     - random programs with kills and traps, and with resets under traffic
+     - random programs with kills and traps, and with four resets under
+       traffic
+   * - ``random_long``
+     - long programs with faults and rare kills, committed at acceptance on
+       odd seeds
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~

@@ -19,11 +19,12 @@ if [ ! -f "$known" ]; then echo "FAIL $known is missing"; exit 1; fi
   names=$("$bin/lsu_tb" list | awk '$1 !~ /^random/ {print $1}')
   [ -n "$names" ] || { echo "FAIL the testbench lists no test" >&2; exit 1; }
   for t in $names; do echo "$t $t 1"; done
-  for seed in $(seq 1 12); do echo "random.$seed random $seed"; done
-  for seed in $(seq 1 8); do echo "random_faults.$seed random_faults $seed"; done
-  for seed in $(seq 1 6); do echo "random_eager.$seed random_eager $seed"; done
-  for seed in $(seq 1 8); do echo "random_kill.$seed random_kill $seed"; done
-  for seed in $(seq 1 6); do echo "random_reset.$seed random_reset $seed"; done
+  for seed in $(seq 1 40); do echo "random.$seed random $seed"; done
+  for seed in $(seq 1 40); do echo "random_faults.$seed random_faults $seed"; done
+  for seed in $(seq 1 24); do echo "random_eager.$seed random_eager $seed"; done
+  for seed in $(seq 1 40); do echo "random_kill.$seed random_kill $seed"; done
+  for seed in $(seq 1 24); do echo "random_reset.$seed random_reset $seed"; done
+  for seed in $(seq 1 8); do echo "random_long.$seed random_long $seed"; done
 } > "$list" || exit 1
 
 # each line runs one test and prints one PASS or FAIL line

@@ -351,8 +351,8 @@ bool Harness::run_until(const std::function<bool()> &done, uint64_t max_cycles) 
 bool Harness::program_done() const { return dispatch_ == program_.size() && eval_ == program_.size(); }
 
 bool Harness::idle() const {
-  for (const auto &v : vecs_)
-    if (v->in_flight()) return false;
+  for (const VecOp *v : owner_)
+    if (v && v->in_flight()) return false;
   return groups_.empty() && xorder_.empty() && loads_.empty() && !rsp_valid_ && opq_.empty() && !held_cpl_.valid &&
          !held_elem_.valid && !held_mem_.valid && !held_rfwr_.valid && !held_opreq_.valid;
 }
@@ -683,9 +683,10 @@ bool Harness::settled(const VecOp *older, uint64_t entered, bool same_cycle) con
   return true;
 }
 
+// operations before the first unchecked one are settled, so the scans start there
 bool Harness::commit_allowed(const VecOp *op) const {
   size_t at = position(op);
-  for (size_t p = 0; p < at; ++p) {
+  for (size_t p = eval_; p < at; ++p) {
     const Op &o = program_[p];
     if (o.vec) {
       if (!settled(o.vec, op->accept_cycle, false)) return false;
@@ -717,8 +718,9 @@ void Harness::core_decide() {
   }
   if (!kill && knobs.kill_p > 0 && rng.chance(knobs.kill_p)) {
     std::vector<VecOp *> cand;
-    for (auto &v : vecs_)
-      if (v->in_flight() && !v->committed && v->accept_cycle < cycle) cand.push_back(v.get());
+    for (VecOp *v : owner_)
+      if (v && v->in_flight() && !v->committed && v->accept_cycle < cycle) cand.push_back(v);
+    std::sort(cand.begin(), cand.end(), [&](VecOp *a, VecOp *b) { return position(a) < position(b); });
     // half of the kills spare the oldest, so a commit can meet a kill
     if (cand.size() > 1 && rng.chance(0.5)) cand.erase(cand.begin());
     if (!cand.empty()) kill = cand[rng.next() % cand.size()];
@@ -731,12 +733,8 @@ void Harness::core_decide() {
 
   // commit of the oldest uncommitted instruction
   VecOp *oldest = nullptr;
-  for (auto &v : vecs_) {
-    if (v->in_flight() && !v->committed) {
-      oldest = v.get();
-      break;
-    }
-  }
+  for (VecOp *v : owner_)
+    if (v && v->in_flight() && !v->committed && (!oldest || position(v) < position(oldest))) oldest = v;
   if (oldest && oldest != kill && oldest->accept_cycle < cycle && !oldest->cpl_offered && rng.chance(knobs.commit_p) &&
       (knobs.eager_commit || commit_allowed(oldest))) {
     commit_now_ = true;
@@ -750,7 +748,7 @@ void Harness::core_decide() {
 
   // ordering inputs
   size_t store_open = program_.size();
-  for (size_t p = 0; p < program_.size(); ++p) {
+  for (size_t p = eval_; p < program_.size(); ++p) {
     const ScalarOp *s = program_[p].scalar;
     if (s && s->store && !s->performed && !s->squashed) {
       store_open = p;
@@ -813,13 +811,13 @@ void Harness::dispatch_scalars() {
 void Harness::core_scalar() {
   dispatch_scalars();
   bool older_store_open = false;
-  for (size_t p = 0; p < dispatch_; ++p) {
+  for (size_t p = eval_; p < dispatch_; ++p) {
     const Op &o = program_[p];
     if (o.vec) continue;
     ScalarOp *s = o.scalar;
     if (s->performed || s->squashed) continue;
     bool go = cycle >= s->ready_cycle && !older_store_open && rng.chance(knobs.scalar_p);
-    for (size_t q = 0; go && q < p; ++q) {
+    for (size_t q = eval_; go && q < p; ++q) {
       const VecOp *v = program_[q].vec;
       if (!v || v->killed || v->dropped) continue;
       if (s->store) {
@@ -1311,10 +1309,13 @@ void Harness::mem_request(const Sample &s, bool fresh) {
   if (fresh && !(any_kill_ && last_kill_cycle_ + 2 >= cycle)) {
     const VecOp *waiting = nullptr;
     bool older_busy = false;
-    for (const auto &v : vecs_) {
-      if (!v->in_flight()) continue;
+    std::vector<const VecOp *> live;
+    for (const VecOp *v : owner_)
+      if (v && v->in_flight()) live.push_back(v);
+    std::sort(live.begin(), live.end(), [&](const VecOp *a, const VecOp *b) { return position(a) < position(b); });
+    for (const VecOp *v : live) {
       if (!v->ord_seen || v->ord_seen_cycle >= cycle) {
-        waiting = v.get();
+        waiting = v;
         break;
       }
       if (!v->cpl_offered) older_busy = true;
@@ -1343,8 +1344,9 @@ void Harness::mem_request(const Sample &s, bool fresh) {
       if (!((s.mem_be >> j) & 1)) continue;
       uint64_t pa = base + j;
       bool owned = false;
-      for (const auto &v : vecs_)
-        if (v->in.store && v->committed && v->in_flight() && !v->xflushed && v->plan.write_bytes.count(pa)) owned = true;
+      for (const VecOp *v : owner_)
+        if (v && v->in.store && v->committed && v->in_flight() && !v->xflushed && v->plan.write_bytes.count(pa))
+          owned = true;
       if (!owned) fail(format("memory write of byte 0x%" PRIx64 ", which no store in flight may write", pa));
       mem_[pa] = s.mem_data[j];
     }
@@ -1355,8 +1357,8 @@ void Harness::mem_request(const Sample &s, bool fresh) {
   for (unsigned j = 0; j < 64; ++j) {
     if (!((s.mem_be >> j) & 1)) continue;
     bool owned = false;
-    for (const auto &v : vecs_)
-      if (!v->in.store && (v->in_flight() || (v->killed && held_mem_.since <= v->kill_cycle)) && !v->xflushed &&
+    for (const VecOp *v : owner_)
+      if (v && !v->in.store && (v->in_flight() || (v->killed && held_mem_.since <= v->kill_cycle)) && !v->xflushed &&
           v->read_bytes.count(base + j))
         owned = true;
     if (!owned) {

@@ -905,7 +905,7 @@ static Register latency("latency_idle", "idle unit: first register write and fir
 // random traffic
 
 static bool random_run(uint64_t seed, const char *name, double kill_p, unsigned resets, bool faults,
-                       bool eager = false) {
+                       bool eager = false, unsigned ops = 300) {
   Harness h(name, seed);
   world(h);
   if (faults) hazards(h);
@@ -915,10 +915,11 @@ static bool random_run(uint64_t seed, const char *name, double kill_p, unsigned 
   if (kill_p > 0) h.knobs.commit_p = 0.2;
   Mix mix;
   mix.faults = faults;
+  mix.ops = ops;
   random_program(h, mix);
   h.start();
   for (unsigned r = 0; r < resets && !h.failed(); ++r) {
-    h.run(h.rng.range(100, 600));
+    h.run(h.rng.range(500, 4000));
     h.reset(unsigned(h.rng.range(1, 6)));
     random_program(h, mix);
   }
@@ -938,6 +939,9 @@ static Register random_kill("random_kill", "random programs with kills, traps an
                             [](uint64_t seed) { return random_run(seed, "random_kill", 0.02, 0, true); });
 
 static Register random_reset("random_reset", "random programs with resets under traffic",
-                             [](uint64_t seed) { return random_run(seed, "random_reset", 0.005, 2, true); });
+                             [](uint64_t seed) { return random_run(seed, "random_reset", 0.005, 4, true); });
+
+static Register random_long("random_long", "long random programs with faults, kills and eager commits",
+                            [](uint64_t seed) { return random_run(seed, "random_long", 0.003, 0, true, seed % 2, 3000); });
 
 }  // namespace ltb
