@@ -68,7 +68,7 @@ struct Operands {
   uint64_t index_value(const Instr &in, unsigned i) const;
 };
 
-// translation of one 4 KiB virtual page; a cause of zero means the access translates
+// translation of one 4 KiB virtual page, where a cause of zero means the access translates
 struct Page {
   uint64_t ppn = 0;
   uint8_t load_cause = 0;
@@ -101,8 +101,8 @@ class Env {
   void fault_page(uint64_t va, uint8_t load_cause, uint8_t store_cause);
 };
 
-// sparse physical memory; every byte may hold one of a set of values, so a
-// byte that was written or not can be carried forward
+// sparse physical memory in which every byte holds a set of possible values, so a
+// byte that may or may not have been written is carried forward
 class Memory {
  public:
   explicit Memory(uint64_t salt = 0) : salt_(salt) {}

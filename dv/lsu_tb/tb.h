@@ -35,7 +35,7 @@ struct Knobs {
   // core
   double instr_p = 0.8;
   double commit_p = 0.6;
-  bool eager_commit = false;  // targets: commit in the cycle after acceptance, nothing traps
+  bool eager_commit = false;  // commit in the cycle after acceptance, as the targets do
   double kill_p = 0.0;
   double scalar_p = 0.5;
   double cpl_ready_p = 1.0;

@@ -224,7 +224,7 @@ bool figure(const char *what, double got, double target) {
   return got >= target;
 }
 
-// one target run on ideal ports; build returns the amount moved
+// one target run on ideal ports, where build returns the amount moved
 bool rate_run(uint64_t seed, const std::string &tag, unsigned mem_lat, double target,
               const std::function<uint64_t(Harness &)> &build) {
   Harness h(tag, seed);
