@@ -641,10 +641,11 @@ Design review cases
        committed store and a load; a load that traps on a PMP deny while a
        later field walks slowly into a translation fault
    * - L2
-     - ``l2_kill_unsent``, ``l2_kill_held_beat``, ``l2_no_active_field``
+     - ``l2_kill_unsent``, ``l2_kill_held_beat``, ``l2_kill_between_beats``,
+       ``l2_no_active_field``
      - a store waiting for commit and three loads killed before any beat; a
-       kill while the element port holds a beat; instructions with no
-       active field
+       kill while the element port holds a beat; a kill in the cycle a
+       middle beat is taken; instructions with no active field
    * - L3
      - ``l3_tag_reuse_in_flight``
      - kills with operand data in flight and register writes held, gathers

@@ -606,6 +606,27 @@ static Register l2b("l2_kill_held_beat", "kill while a beat is held by a stalled
   return done(h);
 });
 
+static Register l2d("l2_kill_between_beats", "kill in the cycle a middle beat of a gather is taken", [](uint64_t seed) {
+  Harness h("l2_kill_between_beats", seed);
+  world(h);
+  Instr g = indexed(false, false, 3, 3, 64, kVa + 0x1000, 3, 3);
+  lsum::Operands ops = h.random_operands(g);
+  for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, i * 192);
+  VecOp *gather = h.vec(g, ops);
+  h.vec(unit(false, 3, 64, kVa + 0x6000, 3));
+  h.knobs.commit_p = 0;
+  h.start();
+  h.run_until([&] { return gather->accepted || h.failed(); }, 200);
+  h.hold_dispatch = true;
+  h.run_until([&] { return gather->sent_pos >= 16 || h.failed(); }, 2000);
+  h.kill_now(gather);
+  h.run(2);
+  if (!gather->killed) h.fail("the gather was not killed");
+  h.knobs.commit_p = 0.6;
+  h.hold_dispatch = false;
+  return done(h);
+});
+
 static Register l2c("l2_no_active_field", "evl 0, vstart at or above evl and fully masked loads and stores",
                     [](uint64_t seed) {
   Harness h("l2_no_active_field", seed);
