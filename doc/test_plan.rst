@@ -562,8 +562,10 @@ transfers happen:
   expects at the expected addresses, and a store sends none before commit,
 - no first beat follows a kill before the records of the killed instructions
   that offered a beat, and nothing new of a killed instruction is offered,
-- a completion record follows its translation record, and no register write
-  or beat of an instruction follows its completion record,
+- a completion record follows its translation record and the responses of
+  its loads (a read is counted against a load when exactly one load in
+  flight owns all its bytes), and no register write or beat of an
+  instruction follows its completion record,
 - register writes touch body bytes only, each row at most once,
 - no memory request reaches a PMP-denied byte, writes only bytes that a store
   in flight may write, and leaves only while the instruction's ordering

@@ -222,6 +222,7 @@ class Harness {
     uint64_t be = 0;
     bool err = false;
     uint64_t due = 0;
+    const VecOp *op = nullptr;  // the one load that owns every enabled byte, if there is one
   };
   struct OpData {
     VecOp *op = nullptr;

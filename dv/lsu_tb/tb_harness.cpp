@@ -1275,6 +1275,10 @@ void Harness::completion_offer(const Sample &s) {
       fail(format("completion record of instruction %u before its translation record", op->id));
     if (op->in.store && ((s.ord_pending >> s.cpl_tag) & 1) && !op->killed)
       fail(format("completion record of store %u while its ordering output is high", op->id));
+    bool waiting = rsp_valid_ && rsp_.op == op;
+    for (const Load &l : loads_) waiting = waiting || l.op == op;
+    if (waiting && !op->killed)
+      fail(format("completion record of instruction %u while one of its loads is outstanding", op->id));
   }
 }
 
@@ -1354,13 +1358,17 @@ void Harness::mem_request(const Sample &s, bool fresh) {
   }
 
   ++mem_reads;
+  std::vector<const VecOp *> holders;
+  for (const VecOp *v : owner_)
+    if (v && !v->in.store && (v->in_flight() || (v->killed && held_mem_.since <= v->kill_cycle)) && !v->xflushed)
+      holders.push_back(v);
+  std::vector<const VecOp *> whole = holders;
   for (unsigned j = 0; j < 64; ++j) {
     if (!((s.mem_be >> j) & 1)) continue;
     bool owned = false;
-    for (const VecOp *v : owner_)
-      if (v && !v->in.store && (v->in_flight() || (v->killed && held_mem_.since <= v->kill_cycle)) && !v->xflushed &&
-          v->read_bytes.count(base + j))
-        owned = true;
+    for (const VecOp *v : holders) owned = owned || v->read_bytes.count(base + j);
+    whole.erase(std::remove_if(whole.begin(), whole.end(), [&](const VecOp *v) { return !v->read_bytes.count(base + j); }),
+                whole.end());
     if (!owned) {
       fail(format("memory read of byte 0x%" PRIx64 ", which no load in flight reads", base + j));
       break;
@@ -1376,6 +1384,7 @@ void Harness::mem_request(const Sample &s, bool fresh) {
   for (unsigned j = 0; j < 64; ++j) l.data[j] = uint8_t(memory(base + j));
   l.err = env.error_line(base);
   l.due = cycle + rng.range(knobs.mem_lat_min, knobs.mem_lat_max);
+  if (whole.size() == 1) l.op = whole.front();
   loads_.push_back(l);
   if (loads_.size() + rsp_valid_ >= 16) cover("loads_outstanding_16");
 }
