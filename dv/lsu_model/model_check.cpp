@@ -152,6 +152,40 @@ void response_error() {
          "response: lowest field part in the error line");
 }
 
+void dirty_pages() {
+  Env env;
+  env.map(0x20000, 0x60000, 8, false);
+  env.fault_page(0x25000, LoadPage, StorePage);
+  env.pmp_deny.push_back({0x62ff8, 0x63000});
+  Operands ops;
+  Instr in;
+  in.form = Form::Strided;
+  in.store = true;
+  in.eew = 3;
+  in.evl = 8;
+  in.base = 0x20ff8;
+  in.stride = 0x1000;
+  Plan p = plan(in, ops, env);
+  // field 2 on page 0x22000 is denied, fields 3 and 4 may still have set D, field 5 faults in translation
+  expect(p.fault.source == Source::Pmp && p.fault.k == 2, "dirty: PMP deny at field 2");
+  expect(p.d_required.size() == 2 && p.d_required.count(0x20) && p.d_required.count(0x21) && p.d_required.count(0x22) == 0,
+         "dirty: pages of fields 0 and 1 must be dirty");
+  expect(p.d_allowed.count(0x22) && p.d_allowed.count(0x24) && !p.d_allowed.count(0x25) && !p.d_allowed.count(0x26),
+         "dirty: pages up to the translation fault may be dirty");
+
+  Env top;
+  top.map(0xfffffffffffff000ull, 0x70000, 1, false);
+  top.map(0, 0x71000, 1, false);
+  Instr wrap = in;
+  wrap.form = Form::Strided;
+  wrap.base = 0xfffffffffffffff0ull;
+  wrap.stride = 0x6;
+  wrap.evl = 4;
+  p = plan(wrap, ops, top);
+  expect(p.fault.source == Source::Wrap && p.fault.k == 2 && p.d_allowed.count(0) == 0,
+         "dirty: nothing at or above a wrapping field");
+}
+
 }  // namespace
 
 int main() {
@@ -162,6 +196,7 @@ int main() {
   segment_fault();
   wrap_and_pmp();
   response_error();
+  dirty_pages();
   std::printf("%s model_check\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
 }
