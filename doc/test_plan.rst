@@ -608,6 +608,9 @@ operations, about a quarter of them scalar, and ``random_long`` holds 3,000. ``m
    * - ``fault_translation``, ``fault_pmp``, ``fault_response``,
        ``fault_wrap``
      - each fault source on every form, second parts included
+   * - ``rows_before_record``
+     - ordered gathers over two rows alternating with one-segment gathers of
+       five fields, every row written before the completion record
    * - ``scalar_ordering``
      - scalar stores before vector accesses, scalar loads after vector
        stores

@@ -698,6 +698,21 @@ static Register l4("l4_late_responses", "response error and PMP deny mid-gather 
   return done(h);
 });
 
+static Register rows("rows_before_record", "every row of multi-row loads written before the completion record",
+                     [](uint64_t seed) {
+  Harness h("rows_before_record", seed);
+  world(h);
+  busy_ports(h);
+  for (unsigned n = 0; n < 12; ++n) {
+    Instr g = indexed(false, true, 0, 0, 125, kVa + 0x200, 2, 1);
+    add(h, g, index_ops(h, g, 0x100, 1));
+    Instr s = indexed(false, false, 1, 1, 1, kVa + 0x3e0, 0, 2);
+    s.nf = 5;
+    add(h, s, index_ops(h, s, 0x100, 1));
+  }
+  return done(h);
+});
+
 static Register l5("l5_coalesced_gather", "gathers of one line with permuted, repeated and masked indices",
                    [](uint64_t seed) {
   Harness h("l5_coalesced_gather", seed);
