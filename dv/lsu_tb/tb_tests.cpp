@@ -555,9 +555,18 @@ static Register l1b("l1_pmp_trap_before_record", "load traps on a PMP deny, a la
   hazards(h);
   h.knobs.miss_p = 0.3;
   h.knobs.miss_lat = 80;
-  add(h, strided(false, 3, 20, kVa + 6 * 4096 + 0x200 - 3 * 0x400, 0x400, 1));
+  VecOp *ld = add(h, strided(false, 3, 20, kVa + 6 * 4096 + 0x200 - 3 * 0x400, 0x400, 1));
   add(h, unit(true, 3, 8, kVa + 0x3000, 0));
   add(h, unit(false, 3, 8, kVa + 0x3000, 0));
+  h.knobs.commit_p = 1;
+  h.start();
+  h.run_until([&] { return ld->accepted || h.failed(); }, 200);
+
+  // the store is the handler's first instruction, sent once the trap is taken
+  h.hold_dispatch = true;
+  h.run_until([&] { return ld->retired || h.failed(); }, 3000);
+  if (ld->cpl.outcome != lsum::Trap) h.fail("the load did not trap");
+  h.hold_dispatch = false;
   return done(h);
 });
 
