@@ -508,7 +508,9 @@ module cvt_lsu_queue
       slot_o[s].killed = killed_q[s];
       slot_o[s].fault = fault_q[s];
       slot_o[s].fault_k = fault_info_q[s].key[KeyW-1:1];
-      slot_o[s].stop = stop_q[s];
+      // The address generator registers its beats, so it must see a kill in the kill
+      // cycle to offer nothing new of the slot from the next one.
+      slot_o[s].stop = stop_q[s] || kill_hit[s];
       ord_pending_o[s] = valid_q[s] && instr_q[s].store && !(rec_q[s] && !st_busy_i[s]);
       if (valid_q[s] && killed_q[s] && beat_q[s] && !rec_q[s]) begin
         first_hold_o = 1'b1;
