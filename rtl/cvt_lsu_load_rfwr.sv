@@ -236,6 +236,7 @@ module cvt_lsu_load_rfwr
 
   // slots with a row anywhere between the pick and the port
   always_comb begin
+    logic [OutPtrW-1:0] distance;
     rf_busy_o = '0;
     if (rd_valid_q) begin
       rf_busy_o[rd_slot_q] = 1'b1;
@@ -243,8 +244,10 @@ module cvt_lsu_load_rfwr
     if (be_valid_q) begin
       rf_busy_o[be_slot_q] = 1'b1;
     end
+    // the distance from the head wraps in its own width, unsigned
     for (int n = 0; n < OutDepth; n++) begin
-      if (OutCountW'(OutPtrW'(n - int'(out_head_q))) < out_count_q) begin
+      distance = OutPtrW'(n) - out_head_q;
+      if (OutCountW'(distance) < out_count_q) begin
         rf_busy_o[out_q[n].slot] = 1'b1;
       end
     end
