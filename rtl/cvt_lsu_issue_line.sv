@@ -75,29 +75,21 @@ module cvt_lsu_issue_line
     seg_bytes_of = seg_bytes_t'((int'(nf) + 1) << eew);
   endfunction
 
-  function automatic seg_bytes_t step_segs_of(logic [2:0] nf, logic [1:0] eew);
-    int unsigned bytes;
-    int unsigned count;
-    bytes = (int'(nf) + 1) << eew;
-    count = 0;
-    for (int unsigned total = bytes; total <= LineBytes; total += bytes) begin
-      count++;
+  // whole segments in a line and the bytes left over, a constant table by {nf, eew}
+  typedef seg_bytes_t step_table_t[32];
+
+  function automatic step_table_t step_table(bit rest);
+    step_table_t values;
+    for (int c = 0; c < 32; c++) begin
+      int unsigned bytes;
+      bytes    = ((c >> 2) + 1) << (c & 3);
+      values[c] = rest ? seg_bytes_t'(LineBytes % bytes) : seg_bytes_t'(LineBytes / bytes);
     end
-    step_segs_of = seg_bytes_t'(count);
+    return values;
   endfunction
 
-  function automatic seg_bytes_t step_skew_of(logic [2:0] nf, logic [1:0] eew);
-    int unsigned bytes;
-    int unsigned rest;
-    bytes = (int'(nf) + 1) << eew;
-    rest = LineBytes;
-    for (int unsigned pass = 0; pass < LineBytes; pass++) begin
-      if (rest >= bytes) begin
-        rest -= bytes;
-      end
-    end
-    step_skew_of = seg_bytes_t'(rest);
-  endfunction
+  localparam step_table_t StepSegs = step_table(1'b0);
+  localparam step_table_t StepSkew = step_table(1'b1);
 
   // setup pipeline at allocation
   logic                  setup1_valid_q;
@@ -158,8 +150,8 @@ module cvt_lsu_issue_line
     setup1_next.lo        = setup1_lo_q;
     setup1_next.hi        = setup1_hi_q;
     setup1_next.seg_bytes = seg_bytes_of(setup1_instr.nf, setup1_instr.eew);
-    setup1_next.step_segs = step_segs_of(setup1_instr.nf, setup1_instr.eew);
-    setup1_next.step_skew = step_skew_of(setup1_instr.nf, setup1_instr.eew);
+    setup1_next.step_segs = StepSegs[{setup1_instr.nf, setup1_instr.eew}];
+    setup1_next.step_skew = StepSkew[{setup1_instr.nf, setup1_instr.eew}];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
