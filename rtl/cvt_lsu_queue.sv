@@ -282,7 +282,7 @@ module cvt_lsu_queue
       .start_idx_eew_i  (instr_q[tval_start_slot].idx_eew),
       .start_base_i     (instr_q[tval_start_slot].base),
       .start_stride_i   (instr_q[tval_start_slot].stride),
-      .killed_i         (killed_q),
+      .killed_i         (killed_q | kill_hit),
       .op_busy_i        (op_busy_i),
       .busy_o           (tval_busy),
       .slot_o           (tval_slot),
