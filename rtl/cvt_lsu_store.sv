@@ -151,6 +151,9 @@ module cvt_lsu_store
   logic       [OutCountW-1:0] out_count;
   logic                       out_pop;
   logic                       out_drop;
+  logic                       out_push;
+  logic                       bypass;
+  logic                       bypass_take;
   logic                       head_killed;
   line_data_t                 packed_data;
 
@@ -375,18 +378,33 @@ module cvt_lsu_store
     end
   end
 
+  // A one-pass line is offered straight from the pack stage while the queue is empty, and
+  // is queued only if it is not taken. This saves a cycle of load and store latency.
+  assign bypass = s2_valid_q && s2_first_q && s2_last_q && (out_count == '0) &&
+      !slot_i[s2_slot_q].killed;
+  assign bypass_take = bypass && mem_req_ready_i;
+
   assign head_killed = slot_i[out_q[0].slot].killed;
-  assign mem_req_valid_o = out_valid_q[0] && (out_offered_q || !head_killed);
+  assign mem_req_valid_o = bypass || (out_valid_q[0] && (out_offered_q || !head_killed));
   assign out_drop = out_valid_q[0] && !out_offered_q && head_killed;
-  assign out_pop = (mem_req_valid_o && mem_req_ready_i) || out_drop;
+  assign out_pop = (out_valid_q[0] && mem_req_valid_o && mem_req_ready_i) || out_drop;
+  assign out_push = s2_valid_q && !bypass_take;
 
   always_comb begin
     lsu_mem_req_t request;
-    request.store = out_q[0].store;
-    request.line = out_q[0].line;
-    request.be = out_q[0].be;
-    request.data = out_q[0].data;
-    request.lid = out_q[0].lid;
+    if (out_valid_q[0]) begin
+      request.store = out_q[0].store;
+      request.line  = out_q[0].line;
+      request.be    = out_q[0].be;
+      request.data  = out_q[0].data;
+      request.lid   = out_q[0].lid;
+    end else begin
+      request.store = s2_store_q;
+      request.line  = s2_addr_q;
+      request.be    = s2_be_q;
+      request.data  = packed_data;
+      request.lid   = s2_lid_q;
+    end
     mem_req_o = mem_req_t'(request);
   end
 
@@ -414,14 +432,14 @@ module cvt_lsu_store
           next_valid = out_valid_q[e];
           next_open  = out_open_q[e];
         end
-        if (s2_valid_q && (out_target == OutCountW'(e))) begin
+        if (out_push && (out_target == OutCountW'(e))) begin
           next_valid = s2_last_q;
           next_open  = !s2_last_q;
         end
         out_valid_q[e] <= next_valid;
         out_open_q[e]  <= next_open;
       end
-      if (out_pop) begin
+      if (out_pop || bypass_take) begin
         out_offered_q <= 1'b0;
       end else if (mem_req_valid_o) begin
         out_offered_q <= 1'b1;
@@ -433,7 +451,7 @@ module cvt_lsu_store
     for (int e = 0; e < OutDepth; e++) begin
       out_entry_t source;
       source = (out_pop && (e + 1 < OutDepth)) ? out_q[(e+1)%OutDepth] : out_q[e];
-      if (s2_valid_q && (out_target == OutCountW'(e))) begin
+      if (out_push && (out_target == OutCountW'(e))) begin
         if (s2_first_q) begin
           out_q[e].slot <= s2_slot_q;
           out_q[e].store <= s2_store_q;
@@ -495,11 +513,12 @@ module cvt_lsu_store
 
   // no request of a killed slot offered in a new cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_req_valid_o && !out_offered_q |-> !slot_i[out_q[0].slot].killed);
+      mem_req_valid_o && !out_offered_q |->
+      !slot_i[out_valid_q[0] ? out_q[0].slot : s2_slot_q].killed);
 
   // output queue bounds and packing
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_valid_q |-> out_target < OutCountW'(OutDepth));
+      out_push |-> out_target < OutCountW'(OutDepth));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q && !s2_first_q |-> out_open_q[out_target + OutCountW'(out_pop)]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
