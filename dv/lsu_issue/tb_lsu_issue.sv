@@ -99,6 +99,12 @@ module tb_lsu_issue;
   int            ready_pct;
   int            result_pct;
   int            split_pct;
+  int            lid_max;
+  logic          full_beats;
+  int            first_req;
+  int            last_req;
+  int            stat_bytes;
+  int            stat_fields;
 
   // expected outcome of each instruction
   typedef struct {
@@ -264,10 +270,10 @@ module tb_lsu_issue;
       int pos;
       beat = '0;
       beat.tag = tag_t'(n % LsuSlots);
-      take = 1 + ($urandom % 8);
+      take = full_beats ? 8 : 1 + ($urandom % 8);
       pos = 0;
       while (take > 0 && l < e_lanes[n].size() && pos < 8) begin
-        if ($urandom % 100 < 20 && pos < 7) begin
+        if (!full_beats && $urandom % 100 < 20 && pos < 7) begin
           pos++;
           continue;
         end
@@ -311,7 +317,7 @@ module tb_lsu_issue;
         total++;
       end
     end
-    if ($urandom % 100 < 30) begin
+    if (!full_beats && $urandom % 100 < 30) begin
       result_t empty;
       empty = '0;
       empty.tag = tag_t'(n % LsuSlots);
@@ -503,6 +509,7 @@ module tb_lsu_issue;
   task automatic check_instruction(int n);
     int limit;
     int expected[logic [64:0]];
+    int performed[logic [64:0]];
     logic relaxed;
     relaxed = (t_kill[n] >= 0) || (t_inject_k[n] >= 0);
     limit = e_parts[n].size();
@@ -522,10 +529,11 @@ module tb_lsu_issue;
         break;
       end
     end
-    foreach (seen[n, key]) begin
-      if (!relaxed && !expected.exists(key) || seen[n][key] > 1) begin
+    performed = seen[n];
+    foreach (performed[key]) begin
+      if (!relaxed && !expected.exists(key) || performed[key] > 1) begin
         $error("%s: instruction %0d field %0d byte %h performed %0d times, not expected", scenario,
-               n, key[64:56], key[55:0], seen[n][key]);
+               n, key[64:56], key[55:0], performed[key]);
         errors++;
         break;
       end
@@ -558,6 +566,9 @@ module tb_lsu_issue;
       end
       check_request(req);
       stat_requests++;
+      if (first_req < 0) first_req = cycle;
+      last_req = cycle;
+      stat_bytes += $countones(req.be);
       if (!req.store) begin
         if (!lid_wr_valid || lid_wr != req) begin
           $error("%s: identifier table not written with the request", scenario);
@@ -567,7 +578,7 @@ module tb_lsu_issue;
           $error("%s: identifier %0d given twice", scenario, req.lid);
           errors++;
         end
-        lid_due[req.lid] = cycle + 1 + ($urandom % 24);
+        lid_due[req.lid] = cycle + 1 + ($urandom % lid_max);
         lid_owner[req.lid] = inst_of[req.slot];
         if (req.kind == ReqSeg) begin
           credits_out++;
@@ -766,6 +777,8 @@ module tb_lsu_issue;
     ready_pct = 80;
     result_pct = 70;
     split_pct = 20;
+    lid_max = 24;
+    full_beats = 1'b0;
   endtask
 
   function automatic lsu_instr_t unit_instr(logic store, logic [2:0] nf, logic [1:0] eew,
@@ -816,6 +829,9 @@ module tb_lsu_issue;
     stat_split = 0;
     stat_denies = 0;
     stat_faults = 0;
+    stat_bytes = 0;
+    first_req = -1;
+    last_req = 0;
     next_alloc = 0;
     next_plan = 0;
     next_record = 0;
@@ -996,7 +1012,7 @@ module tb_lsu_issue;
     clear_scenario();
     add(ins);
     for (int i = 0; i < 64; i++) t_index[count-1][i] = 64'((i / 8) * 64 + perm[i%8] * 8);
-    deny_lo = pa_of(64'h0000_0000_000e_0094);
+    deny_lo = pa_of(64'h0000_0000_000e_0092);
     deny_hi = deny_lo + 56'd2;
     add(unit_instr(1'b0, 3'd0, 2'd0, 2'd3, 512, 64'h0000_0000_000f_0000));
     run("pmp replay with fault");
@@ -1079,6 +1095,67 @@ module tb_lsu_issue;
     run("random mix");
   endtask
 
+  // issue alone, every port ready: line requests and coalesced fields a cycle
+  task automatic throughput();
+    lsu_instr_t ins;
+    real rate;
+    clear_scenario();
+    ready_pct = 100;
+    result_pct = 100;
+    split_pct = 0;
+    lid_max = 4;
+    for (int n = 0; n < 16; n++) begin
+      add(unit_instr(1'b0, 3'd0, 2'd3, 2'd3, 64, 64'h0000_0000_0020_0000 + 64'(n * 512)));
+    end
+    run("line throughput, aligned");
+    rate = real'(stat_bytes) / real'(last_req - first_req + 1);
+    $display("line path: %0.1f bytes a cycle", rate);
+    if (rate < 56.0) begin
+      $error("line path below 56 bytes a cycle");
+      errors++;
+    end
+
+    clear_scenario();
+    ready_pct = 100;
+    result_pct = 100;
+    split_pct = 0;
+    lid_max = 4;
+    for (int n = 0; n < 16; n++) begin
+      add(unit_instr(1'b1, 3'd0, 2'd0, 2'd3, 512, 64'h0000_0000_0030_0003 + 64'(n * 512)));
+    end
+    run("line throughput, misaligned");
+    rate = real'(stat_bytes) / real'(last_req - first_req + 1);
+    $display("line path, misaligned: %0.1f bytes a cycle", rate);
+    if (rate < 50.0) begin
+      $error("misaligned line path below 50 bytes a cycle");
+      errors++;
+    end
+
+    clear_scenario();
+    ready_pct = 100;
+    result_pct = 100;
+    split_pct = 0;
+    lid_max = 4;
+    full_beats = 1'b1;
+    ins = '0;
+    ins.form = FormIdxUnord;
+    ins.eew = 2'd3;
+    ins.emul = 2'd3;
+    ins.evl = evl_t'(64);
+    for (int n = 0; n < 16; n++) begin
+      ins.base = 64'h0000_0000_0040_0000 + 64'(n * 4096);
+      add(ins);
+      for (int i = 0; i < 64; i++) t_index[count-1][i] = 64'((i / 8) * 64 + ((i * 3) % 8) * 8);
+    end
+    run("coalesced throughput");
+    rate = real'(16 * 64) / real'(last_req - first_req + 1);
+    $display("coalesced gather: %0.2f fields a cycle", rate);
+    if (rate < 6.0) begin
+      $error("coalesced gather below 6 fields a cycle");
+      errors++;
+    end
+  endtask
+
   initial begin
     int seed;
     errors = 0;
@@ -1096,6 +1173,7 @@ module tb_lsu_issue;
     order_and_kill();
     random_mix(24);
     random_mix(24);
+    throughput();
     if (errors == 0) $display("PASS tb_lsu_issue");
     else $display("FAIL tb_lsu_issue: %0d errors", errors);
     $finish;
