@@ -215,7 +215,7 @@ module cvt_lsu_issue_group
     if (taken == count_t'(1) && head_q.half) begin
       shift     = count_t'(1);
       next_half = 1'b0;
-    end else if (head_q.lane[(taken == '0) ? '0 : taken - count_t'(1)].split) begin
+    end else if (head_q.lane[3'((taken == '0) ? '0 : taken - count_t'(1))].split) begin
       shift     = taken - count_t'(1);
       next_half = 1'b1;
     end else begin

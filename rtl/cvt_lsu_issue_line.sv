@@ -204,10 +204,12 @@ module cvt_lsu_issue_line
   logic       [PpnW-1:0]       page_ppn_q   [2];
   logic                        page1_seen_q;
 
-  // verilator lint_off UNUSEDSIGNAL
-  instr_t                      instr;
-  // verilator lint_on UNUSEDSIGNAL
-  assign instr = slot_instr_i[slot_q];
+  logic                        store_q;
+  logic                        masked_q;
+  logic       [           2:0] nf_q;
+  logic       [           1:0] eew_q;
+  logic                        misaligned_q;
+  logic       [      WinW-1:0] window_q;
 
   // byte enables of the current line
   logic       [      WinW-1:0] window;
@@ -215,7 +217,6 @@ module cvt_lsu_issue_line
   logic       [ExpW+WinW-1:0] padded;
   logic       [ LineBytes-1:0] be_mask;
   logic       [     SkewW-1:0] shift;
-  logic                        misaligned;
   logic       [ LineBytes-1:0] be_range;
   logic       [ LineBytes-1:0] be;
   span_t                       limit_bytes;
@@ -227,19 +228,14 @@ module cvt_lsu_issue_line
   logic                        beyond;
   logic                        last_line;
 
-  always_comb begin
-    window = '1;
-    if (instr.masked) begin
-      window = WinW'(mask_i[slot_q] >> seg_q);
-    end
-  end
+  assign window = window_q;
 
   // each byte of a segment takes the mask bit of its segment
   always_comb begin
     expanded = '0;
     for (int nf = 0; nf < 8; nf++) begin
       for (int eew = 0; eew < 4; eew++) begin
-        if (instr.nf == 3'(nf) && instr.eew == 2'(eew)) begin
+        if (nf_q == 3'(nf) && eew_q == 2'(eew)) begin
           for (int t = 0; t < WinW; t++) begin
             for (int b = 0; b < ((nf + 1) << eew); b++) begin
               if (t * ((nf + 1) << eew) + b < ExpW) begin
@@ -256,7 +252,7 @@ module cvt_lsu_issue_line
   end
 
   always_comb begin
-    limit_bytes = span_t'(limit_i) << instr.eew;
+    limit_bytes = span_t'(limit_i) << eew_q;
     hi_bytes    = (limit_bytes < hi_q) ? limit_bytes : hi_q;
     lo_rel      = $signed({1'b0, lo_q}) - (SpanW + 1)'(x0_q);
     hi_rel      = $signed({1'b0, hi_bytes}) - (SpanW + 1)'(x0_q);
@@ -272,8 +268,7 @@ module cvt_lsu_issue_line
 
   // the last line of the first page holds the first part of a field that straddles into the
   // second one; it waits for that field's leader, or for the end of the instruction
-  assign misaligned = (instr.base[2:0] & ((3'd1 << instr.eew) - 3'd1)) != 3'd0;
-  assign straddle_wait = (ln_q == {1'b0, {(LnW - 1) {1'b1}}}) && be[LineBytes-1] && misaligned
+  assign straddle_wait = (ln_q == {1'b0, {(LnW - 1) {1'b1}}}) && be[LineBytes-1] && misaligned_q
                        && !page1_seen_q && !ended_i;
 
   logic be_zero;
@@ -311,8 +306,8 @@ module cvt_lsu_issue_line
   always_comb begin
     emit_req_o         = '0;
     emit_req_o.slot    = slot_q;
-    emit_req_o.store   = instr.store;
-    emit_req_o.kind    = (instr.nf == 3'd0) ? ReqLine : ReqSeg;
+    emit_req_o.store   = store_q;
+    emit_req_o.kind    = (nf_q == 3'd0) ? ReqLine : ReqSeg;
     emit_req_o.line    = {page_ppn_q[page_sel], ln_q[LnW-2:0]};
     emit_req_o.be      = be;
     emit_req_o.grp_off = grp_off_t'(x0_q);
@@ -340,9 +335,50 @@ module cvt_lsu_issue_line
     end
   end
 
+  // mask window of the next line, ready before the line's byte enables are built
+  elem_idx_t              seg_next;
+  skew_t                  skew_next;
+  logic      [WinW-1:0]   window_next;
+  logic                   window_masked;
+  vreg_t                  window_mask;
+  elem_idx_t              window_seg;
+
+  always_comb begin
+    if (first_q) begin
+      seg_next  = seg1_q;
+      skew_next = skew1_q;
+    end else if (skew_q + skew_t'(step_skew_q) >= skew_t'(seg_bytes_q)) begin
+      seg_next  = seg_q + elem_idx_t'(step_segs_q) + elem_idx_t'(1);
+      skew_next = skew_q + skew_t'(step_skew_q) - skew_t'(seg_bytes_q);
+    end else begin
+      seg_next  = seg_q + elem_idx_t'(step_segs_q);
+      skew_next = skew_q + skew_t'(step_skew_q);
+    end
+
+    if (start_i) begin
+      window_masked = lead_instr.masked;
+      window_mask   = mask_i[lead_slot_i];
+      window_seg    = start_setup.seg0;
+    end else begin
+      window_masked = masked_q;
+      window_mask   = mask_i[slot_q];
+      window_seg    = seg_next;
+    end
+    window_next = '1;
+    if (window_masked) begin
+      window_next = WinW'(window_mask >> window_seg);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= 1'b0;
+      store_q      <= 1'b0;
+      nf_q         <= '0;
+      eew_q        <= '0;
+      masked_q     <= 1'b0;
+      misaligned_q <= 1'b0;
+      window_q     <= '0;
       slot_q       <= '0;
       ln_q         <= '0;
       end_ln_q     <= '0;
@@ -366,25 +402,25 @@ module cvt_lsu_issue_line
       end
 
       // next line
+      if (step || start_i) begin
+        window_q <= window_next;
+      end
       if (step) begin
         ln_q    <= ln_q + ln_t'(1);
         x0_q    <= x0_q + off_t'(LineBytes);
         first_q <= 1'b0;
-        if (first_q) begin
-          seg_q  <= seg1_q;
-          skew_q <= skew1_q;
-        end else if (skew_q + skew_t'(step_skew_q) >= skew_t'(seg_bytes_q)) begin
-          seg_q  <= seg_q + elem_idx_t'(step_segs_q) + elem_idx_t'(1);
-          skew_q <= skew_q + skew_t'(step_skew_q) - skew_t'(seg_bytes_q);
-        end else begin
-          seg_q  <= seg_q + elem_idx_t'(step_segs_q);
-          skew_q <= skew_q + skew_t'(step_skew_q);
-        end
+        seg_q   <= seg_next;
+        skew_q  <= skew_next;
       end
 
       if (start_i) begin
         active_q     <= 1'b1;
         slot_q       <= lead_slot_i;
+        store_q      <= lead_instr.store;
+        nf_q         <= lead_instr.nf;
+        eew_q        <= lead_instr.eew;
+        masked_q     <= lead_instr.masked;
+        misaligned_q <= (lead_instr.base[2:0] & ((3'd1 << lead_instr.eew) - 3'd1)) != 3'd0;
         ln_q         <= start_setup.start_ln;
         end_ln_q     <= start_setup.empty ? '0 : start_setup.end_ln;
         x0_q         <= start_setup.x0;
