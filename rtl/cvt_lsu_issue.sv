@@ -97,27 +97,27 @@ module cvt_lsu_issue
   end
 
   // result groups
-  logic      group_squash;
-  tag_t      group_squash_slot;
-  elem_idx_t group_squash_k;
-  logic      head_valid;
-  tag_t      head_slot;
-  tag_mask_t group_busy;
-  logic      head_drop;
+  logic                     group_squash;
+  tag_t                     group_squash_slot;
+  elem_idx_t                group_squash_k;
+  logic                     head_valid;
+  tag_t                     head_slot;
+  tag_mask_t                group_busy;
+  logic                     head_drop;
 
-  logic      [1:0] lead_valid;
-  elem_idx_t [1:0] lead_k;
-  logic      [1:0] lead_squash;
-  line_t     [1:0] lead_line;
-  logic      [1:0] lead_straddle;
-  line_t     [1:0] lead_line2;
+  logic      [         1:0] lead_valid;
+  elem_idx_t [         1:0] lead_k;
+  logic      [         1:0] lead_squash;
+  line_t     [         1:0] lead_line;
+  logic      [         1:0] lead_straddle;
+  line_t     [         1:0] lead_line2;
 
-  logic                elem_valid;
-  logic                elem_dead;
-  logic                elem_take;
-  lsu_req_t            elem_req;
-  logic [LineOffW-1:0] elem_first;
-  logic [LineOffW-1:0] elem_last;
+  logic                     elem_valid;
+  logic                     elem_dead;
+  logic                     elem_take;
+  lsu_req_t                 elem_req;
+  logic      [LineOffW-1:0] elem_first;
+  logic      [LineOffW-1:0] elem_last;
 
   cvt_lsu_issue_group #(
       .Cfg     (Cfg),
@@ -161,19 +161,19 @@ module cvt_lsu_issue
   assign fault_ready_o = running_q && !record_q;
 
   // line walker
-  logic                walk_start;
-  logic                walk_lead;
-  logic                walk_ended;
-  logic                walk_emit_ok;
-  logic                walk_active;
-  tag_t                walk_slot;
-  logic                walk_finish;
-  logic                walk_dropped;
-  logic                walk_valid;
-  logic                walk_emit;
-  lsu_req_t            walk_req;
-  logic [LineOffW-1:0] walk_first;
-  logic [LineOffW-1:0] walk_last;
+  logic                    walk_start;
+  logic                    walk_lead;
+  logic                    walk_ended;
+  logic                    walk_emit_ok;
+  logic                    walk_active;
+  tag_t                    walk_slot;
+  logic                    walk_finish;
+  logic                    walk_dropped;
+  logic                    walk_valid;
+  logic                    walk_emit;
+  lsu_req_t                walk_req;
+  logic     [LineOffW-1:0] walk_first;
+  logic     [LineOffW-1:0] walk_last;
 
   cvt_lsu_issue_line #(
       .instr_t(instr_t)
@@ -246,56 +246,56 @@ module cvt_lsu_issue
                     || (record_q && record_data_q.tag == walk_slot);
 
   // issue stages
-  logic     i1_q;
-  stage_t   i1_data_q;
-  pmp_req_t pmp_q;
-  logic     i2_q;
-  stage_t   i2_data_q;
-  logic     i2_fresh_q;
-  logic     i2_deny_q;
-  logic     out_q;
-  lsu_req_t out_data_q;
-  logic     replay_q;
-  stage_t   replay_data_q;
-  logic [MaxParts-1:0] replay_parts_q;
-  line_be_t replay_be_q;
-  logic     held_q;
-  stage_t   held_data_q;
+  logic                      i1_q;
+  stage_t                    i1_data_q;
+  pmp_req_t                  pmp_q;
+  logic                      i2_q;
+  stage_t                    i2_data_q;
+  logic                      i2_fresh_q;
+  logic                      i2_deny_q;
+  logic                      out_q;
+  lsu_req_t                  out_data_q;
+  logic                      replay_q;
+  stage_t                    replay_data_q;
+  logic     [  MaxParts-1:0] replay_parts_q;
+  line_be_t                  replay_be_q;
+  logic                      held_q;
+  stage_t                    held_data_q;
 
-  logic [MaxLids-1:0] lid_free_q;
-  logic [SegCreditW-1:0] credit_q;
+  logic     [   MaxLids-1:0] lid_free_q;
+  logic     [SegCreditW-1:0] credit_q;
 
   // a masked line instruction starts only after its mask has arrived
   // (checked below; the mask itself is read by the line walker)
 
   // stage 2 decision
-  evl_t   i2_limit;
-  logic   i2_deny;
-  logic   i2_drop;
-  logic   i2_fault;
-  logic   i2_replay;
-  logic   i2_above;
-  logic   i2_send;
-  logic   i2_leave;
-  logic   out_free;
-  logic   lid_any;
-  lid_t   lid_pick;
-  logic   credit_any;
-  logic   need_credit;
+  evl_t                      i2_limit;
+  logic                      i2_deny;
+  logic                      i2_drop;
+  logic                      i2_fault;
+  logic                      i2_replay;
+  logic                      i2_above;
+  logic                      i2_send;
+  logic                      i2_leave;
+  logic                      out_free;
+  logic                      lid_any;
+  lid_t                      lid_pick;
+  logic                      credit_any;
+  logic                      need_credit;
 
-  assign i2_limit    = limit[i2_data_q.req.slot];
-  assign i2_deny     = i2_fresh_q ? pmp_deny_i : i2_deny_q;
+  assign i2_limit = limit[i2_data_q.req.slot];
+  assign i2_deny = i2_fresh_q ? pmp_deny_i : i2_deny_q;
   assign i2_drop     = i2_q && (killed[i2_data_q.req.slot]
                               || evl_t'(i2_data_q.req.first_k) >= i2_limit);
-  assign i2_above    = evl_t'(i2_data_q.k_last) >= i2_limit;
-  assign i2_fault    = i2_q && !i2_drop && i2_deny && !i2_data_q.multi;
-  assign i2_replay   = i2_q && !i2_drop && (i2_deny || i2_above) && i2_data_q.multi;
-  assign out_free    = !out_q || req_ready_i;
+  assign i2_above = evl_t'(i2_data_q.k_last) >= i2_limit;
+  assign i2_fault = i2_q && !i2_drop && i2_deny && !i2_data_q.multi;
+  assign i2_replay = i2_q && !i2_drop && (i2_deny || i2_above) && i2_data_q.multi;
+  assign out_free = !out_q || req_ready_i;
   assign need_credit = !i2_data_q.req.store && (i2_data_q.req.kind == ReqSeg);
-  assign credit_any  = credit_q != '0;
+  assign credit_any = credit_q != '0;
   assign i2_send     = i2_q && !i2_drop && !i2_deny && !i2_above && out_free
                      && (i2_data_q.req.store || lid_any) && (!need_credit || credit_any);
-  assign i2_leave    = i2_drop || i2_fault || i2_replay || i2_send;
+  assign i2_leave = i2_drop || i2_fault || i2_replay || i2_send;
 
   always_comb begin
     lid_any  = 1'b0;
@@ -328,23 +328,23 @@ module cvt_lsu_issue
   // replay: one field part at a time, in field order
   // an instruction is read a few fields at a time
   // verilator lint_off UNUSEDSIGNAL
-  instr_t              replay_instr;
+  instr_t                   replay_instr;
   // verilator lint_on UNUSEDSIGNAL
-  stage_t              replay_part;
-  logic [MaxParts-1:0] replay_parts_next;
-  line_be_t            replay_be_next;
-  logic                replay_empty;
-  elem_idx_t           replay_k;
+  stage_t                   replay_part;
+  logic      [MaxParts-1:0] replay_parts_next;
+  line_be_t                 replay_be_next;
+  logic                     replay_empty;
+  elem_idx_t                replay_k;
 
   assign replay_instr = slot_instr_i[replay_data_q.req.slot];
 
   always_comb begin
-    logic [LineOffW-1:0] first;
-    logic [LineOffW:0]   count;
-    logic [LineOffW:0]   room;
-    logic [2:0]          skip;
-    logic [$clog2(MaxParts)-1:0] pick;
-    grp_off_t            x_first;
+    logic     [        LineOffW-1:0] first;
+    logic     [          LineOffW:0] count;
+    logic     [          LineOffW:0] room;
+    logic     [                 2:0] skip;
+    logic     [$clog2(MaxParts)-1:0] pick;
+    grp_off_t                        x_first;
 
     replay_part       = replay_data_q;
     replay_parts_next = replay_parts_q;
@@ -365,7 +365,7 @@ module cvt_lsu_issue
       replay_part.req.part = '0;
       replay_part.req.part[0] = replay_data_q.req.part[pick];
       first = replay_data_q.req.part[pick].off;
-      skip  = replay_data_q.req.part[pick].skip;
+      skip = replay_data_q.req.part[pick].skip;
       replay_k = replay_data_q.req.part[pick].k;
       replay_parts_next[pick] = 1'b0;
     end else begin
@@ -399,13 +399,13 @@ module cvt_lsu_issue
                                  || evl_t'(replay_k) >= limit[replay_data_q.req.slot]
                                  || (i2_fault && i2_data_q.req.slot == replay_data_q.req.slot));
   assign replay_take = replay_q && !replay_stop && i1_load_ok;
-  assign held_take   = !replay_q && held_q && i1_load_ok;
+  assign held_take = !replay_q && held_q && i1_load_ok;
 
   // builder
   tag_t build_slot;
-  assign build_slot    = walk_active ? walk_slot : head_slot;
+  assign build_slot = walk_active ? walk_slot : head_slot;
   assign build_slot_ok = build_ok && ord_clear_i[build_slot];
-  assign walk_emit_ok  = build_slot_ok;
+  assign walk_emit_ok = build_slot_ok;
   assign elem_take     = build_slot_ok && !walk_active && head_valid && !head_line
                        && !killed[head_slot] && elem_valid;
 
@@ -419,15 +419,15 @@ module cvt_lsu_issue
       i1_load = 1'b1;
       i1_next = held_data_q;
     end else if (walk_emit) begin
-      i1_load         = 1'b1;
-      i1_next.req     = walk_req;
-      i1_next.first   = walk_first;
-      i1_next.last    = walk_last;
+      i1_load       = 1'b1;
+      i1_next.req   = walk_req;
+      i1_next.first = walk_first;
+      i1_next.last  = walk_last;
     end else if (elem_take) begin
-      i1_load         = 1'b1;
-      i1_next.req     = elem_req;
-      i1_next.first   = elem_first;
-      i1_next.last    = elem_last;
+      i1_load       = 1'b1;
+      i1_next.req   = elem_req;
+      i1_next.first = elem_first;
+      i1_next.last  = elem_last;
     end
   end
 
@@ -441,8 +441,8 @@ module cvt_lsu_issue
   assign i1_instr = slot_instr_i[i1_data_q.req.slot];
 
   always_comb begin
-    grp_off_t  x_first;
-    grp_off_t  x_last;
+    grp_off_t x_first;
+    grp_off_t x_last;
     elem_idx_t k_first;
     elem_idx_t seg_first;
     elem_idx_t seg_last;
@@ -490,11 +490,11 @@ module cvt_lsu_issue
       end
       if (i1_data_q.req.kind == ReqSeg) begin
         i2_next.req.part[0].valid = 1'b1;
-        i2_next.req.part[0].off   = i1_data_q.first;
-        i2_next.req.part[0].skip  = skip;
-        i2_next.req.part[0].seg   = seg_first;
+        i2_next.req.part[0].off = i1_data_q.first;
+        i2_next.req.part[0].skip = skip;
+        i2_next.req.part[0].seg = seg_first;
         i2_next.req.part[0].field = 3'(k_first - seg_first * (elem_idx_t'(i1_instr.nf) + elem_idx_t'(1)));
-        i2_next.req.part[0].k     = k_first;
+        i2_next.req.part[0].k = k_first;
       end
     end
   end
@@ -511,7 +511,7 @@ module cvt_lsu_issue
   assign out_fire  = out_q && req_ready_i;
 
   always_comb begin
-    elem_idx_t  seg;
+    elem_idx_t seg;
     logic [5:0] row_start;
     logic [2:0] emul_mask;
     seg       = (out_data_q.kind == ReqLine) ? out_data_q.first_k : out_data_q.part[0].seg;
@@ -550,11 +550,11 @@ module cvt_lsu_issue
   assign record_pass = record_q && !in_issue[record_data_q.tag];
 
   // state
-  logic       rec_valid_q;
-  fault_t     rec_q;
-  logic       iss_fault_valid_q;
-  lsu_fault_t iss_fault_q;
-  rows_t [LsuSlots-1:0] rows_closed_q;
+  logic                      rec_valid_q;
+  fault_t                    rec_q;
+  logic                      iss_fault_valid_q;
+  lsu_fault_t                iss_fault_q;
+  rows_t      [LsuSlots-1:0] rows_closed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -598,9 +598,9 @@ module cvt_lsu_issue
       end
       rec_valid_q <= record_pass;
       if (record_pass) begin
-        record_q                            <= 1'b0;
-        rec_q                               <= record_data_q;
-        rows_closed_q[record_data_q.tag]    <= '1;
+        record_q                         <= 1'b0;
+        rec_q                            <= record_data_q;
+        rows_closed_q[record_data_q.tag] <= '1;
       end
 
       // fault limits
@@ -641,9 +641,9 @@ module cvt_lsu_issue
 
       // output
       if (i2_send) begin
-        out_q               <= 1'b1;
-        out_data_q          <= i2_data_q.req;
-        out_data_q.lid      <= i2_data_q.req.store ? '0 : lid_pick;
+        out_q          <= 1'b1;
+        out_data_q     <= i2_data_q.req;
+        out_data_q.lid <= i2_data_q.req.store ? '0 : lid_pick;
       end else if (out_fire) begin
         out_q <= 1'b0;
       end
@@ -721,10 +721,10 @@ module cvt_lsu_issue
 `ifndef SYNTHESIS
   // disable iff on the asynchronous reset is not a synchronous use of it
   // verilator lint_off SYNCASYNCNET
-  tag_mask_t            order_seen_q;
-  rows_t [LsuSlots-1:0] rows_past_q;
-  logic                 alloc_past_q;
-  tag_t                 alloc_slot_past_q;
+  tag_mask_t                order_seen_q;
+  rows_t     [LsuSlots-1:0] rows_past_q;
+  logic                     alloc_past_q;
+  tag_t                     alloc_slot_past_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -745,10 +745,11 @@ module cvt_lsu_issue
 
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o));
+                   req_valid_o && !req_ready_i |=> req_valid_o && $stable(
+      req_o
+  ));
   a_req_ordered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_o |-> order_seen_q[req_o.slot]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> order_seen_q[req_o.slot]);
   a_req_below_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    i2_send |-> evl_t'(i2_data_q.k_last) < i2_limit);
@@ -777,7 +778,9 @@ module cvt_lsu_issue
                    rec_valid_o |-> rows_closed_o[rec_o.tag] == '1);
   a_fault_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fault_valid_i && !fault_ready_o |=> fault_valid_i && $stable(fault_i));
+                   fault_valid_i && !fault_ready_o |=> fault_valid_i && $stable(
+      fault_i
+  ));
 
   for (genvar s = 0; s < LsuSlots; s++) begin : g_rows
     a_rows_monotonic :

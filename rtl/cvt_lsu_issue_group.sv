@@ -22,8 +22,8 @@ module cvt_lsu_issue_group
     output logic      head_valid_o,
     output tag_t      head_slot_o,
     output tag_mask_t busy_o,
-    input  evl_t limit_i,
-    input  logic drop_i,
+    input  evl_t      limit_i,
+    input  logic      drop_i,
 
     output logic      [1:0] lead_valid_o,
     output elem_idx_t [1:0] lead_k_o,
@@ -32,12 +32,12 @@ module cvt_lsu_issue_group
     output logic      [1:0] lead_straddle_o,
     output line_t     [1:0] lead_line2_o,
 
-    output logic                elem_valid_o,
-    output logic                elem_dead_o,
-    input  logic                elem_take_i,
-    output lsu_req_t            elem_req_o,
-    output logic [LineOffW-1:0] elem_first_o,
-    output logic [LineOffW-1:0] elem_last_o
+    output logic                    elem_valid_o,
+    output logic                    elem_dead_o,
+    input  logic                    elem_take_i,
+    output lsu_req_t                elem_req_o,
+    output logic     [LineOffW-1:0] elem_first_o,
+    output logic     [LineOffW-1:0] elem_last_o
 );
 
   localparam int unsigned Lanes = NumLanes;
@@ -58,41 +58,41 @@ module cvt_lsu_issue_group
   } lane_t;
 
   typedef struct packed {
-    tag_t                    tag;
-    count_t                  count;
-    logic                    half;
-    lane_t [Lanes-1:0]       lane;
-    logic [Lanes-1:0]        link1;
-    logic [Lanes-1:0]        link2;
+    tag_t              tag;
+    count_t            count;
+    logic              half;
+    lane_t [Lanes-1:0] lane;
+    logic [Lanes-1:0]  link1;
+    logic [Lanes-1:0]  link2;
   } group_t;
 
   // intake: compaction and per-lane precompute
   // an instruction is read a few fields at a time
   // verilator lint_off UNUSEDSIGNAL
-  instr_t                  in_instr;
+  instr_t             in_instr;
   // verilator lint_on UNUSEDSIGNAL
-  group_t                  in_group;
-  lane_t     [Lanes-1:0]   in_raw;
-  count_t    [Lanes-1:0]   in_pos;
-  logic                    in_coalesce;
-  count_t                  in_running;
-  logic                    in_fire;
+  group_t             in_group;
+  lane_t  [Lanes-1:0] in_raw;
+  count_t [Lanes-1:0] in_pos;
+  logic               in_coalesce;
+  count_t             in_running;
+  logic               in_fire;
 
   assign in_instr    = slot_instr_i[result_i.tag];
   assign in_coalesce = (in_instr.form == FormIdxUnord) && (in_instr.nf == 3'd0);
 
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
-      in_raw[j].k        = result_i.lane[j].idx;
-      in_raw[j].squash   = result_i.lane[j].squash;
-      in_raw[j].off      = result_i.lane[j].pa[LineOffW-1:0];
+      in_raw[j].k = result_i.lane[j].idx;
+      in_raw[j].squash = result_i.lane[j].squash;
+      in_raw[j].off = result_i.lane[j].pa[LineOffW-1:0];
       in_raw[j].split    = (7'(result_i.lane[j].pa[LineOffW-1:0]) + (7'd1 << in_instr.eew))
                          > 7'(LineBytes);
       in_raw[j].straddle = result_i.lane[j].straddle;
-      in_raw[j].line1    = result_i.lane[j].pa[PaW-1:LineOffW];
+      in_raw[j].line1 = result_i.lane[j].pa[PaW-1:LineOffW];
       in_raw[j].line2    = result_i.lane[j].straddle ? result_i.lane[j].pa2[PaW-1:LineOffW] :
           {result_i.lane[j].pa[PaW-1:PgOffW], result_i.lane[j].pa[PgOffW-1:LineOffW] + 6'd1};
-      in_raw[j].seg      = field_seg(result_i.lane[j].idx, in_instr.nf);
+      in_raw[j].seg = field_seg(result_i.lane[j].idx, in_instr.nf);
       in_raw[j].field    = 3'(result_i.lane[j].idx
                               - in_raw[j].seg * (elem_idx_t'(in_instr.nf) + elem_idx_t'(1)));
     end
@@ -175,20 +175,20 @@ module cvt_lsu_issue_group
   // element request from the head lanes
   // an instruction is read a few fields at a time
   // verilator lint_off UNUSEDSIGNAL
-  instr_t                          head_instr;
+  instr_t                 head_instr;
   // verilator lint_on UNUSEDSIGNAL
-  logic           [     Lanes-1:0] chain;
-  logic                            chain_run;
-  count_t                          taken;
-  count_t                          shift;
-  logic                            next_half;
-  logic                            done_after;
-  count_t                          limit_parts;
-  logic           [LineOffW:0]     part_len  [Lanes];
-  logic           [LineBytes-1:0]  part_bytes[Lanes];
-  logic           [           3:0] field_bytes;
+  logic   [    Lanes-1:0] chain;
+  logic                   chain_run;
+  count_t                 taken;
+  count_t                 shift;
+  logic                   next_half;
+  logic                   done_after;
+  count_t                 limit_parts;
+  logic   [   LineOffW:0] part_len    [Lanes];
+  logic   [LineBytes-1:0] part_bytes  [Lanes];
+  logic   [          3:0] field_bytes;
 
-  assign head_instr  = slot_instr_i[head_q.tag];
+  assign head_instr = slot_instr_i[head_q.tag];
   assign field_bytes = 4'd1 << head_instr.eew;
   assign limit_parts = ((head_instr.form == FormIdxUnord) && (head_instr.nf == 3'd0)) ?
       count_t'(Cfg.coalesce) : count_t'(MaxParts);
@@ -203,7 +203,7 @@ module cvt_lsu_issue_group
       chain_run = chain_run && (count_t'(m) < head_q.count) && (count_t'(m) < limit_parts)
                 && (evl_t'(head_q.lane[m].k) < limit_i)
                 && ((m == 1 && head_q.half) ? head_q.link2[0] : head_q.link1[m-1]);
-      chain[m]  = chain_run;
+      chain[m] = chain_run;
     end
 
     taken = '0;
@@ -215,7 +215,7 @@ module cvt_lsu_issue_group
     if (taken == count_t'(1) && head_q.half) begin
       shift     = count_t'(1);
       next_half = 1'b0;
-    end else if (head_q.lane[3'((taken == '0) ? '0 : taken - count_t'(1))].split) begin
+    end else if (head_q.lane[3'((taken=='0)?'0 : taken-count_t'(1))].split) begin
       shift     = taken - count_t'(1);
       next_half = 1'b1;
     end else begin
@@ -335,7 +335,9 @@ module cvt_lsu_issue_group
   // verilator lint_off SYNCASYNCNET
   a_result_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   result_valid_i && !result_ready_o |=> result_valid_i && $stable(result_i));
+                   result_valid_i && !result_ready_o |=> result_valid_i && $stable(
+      result_i
+  ));
   a_take_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) elem_take_i |-> elem_valid_o);
   a_take_progress :

@@ -7,35 +7,35 @@ module cvt_lsu_issue_line
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                     alloc_valid_i,
-    input tag_t                     alloc_slot_i,
-    input instr_t    [LsuSlots-1:0] slot_instr_i,
-    input vreg_t     [LsuSlots-1:0] mask_i,
+    input logic                  alloc_valid_i,
+    input tag_t                  alloc_slot_i,
+    input instr_t [LsuSlots-1:0] slot_instr_i,
+    input vreg_t  [LsuSlots-1:0] mask_i,
 
-    input logic                    start_i,
-    input logic                    lead_i,
-    input tag_t                    lead_slot_i,
-    input logic      [        1:0] lead_valid_i,
-    input elem_idx_t [        1:0] lead_k_i,
-    input logic      [        1:0] lead_squash_i,
-    input line_t     [        1:0] lead_line_i,
-    input logic      [        1:0] lead_straddle_i,
-    input line_t     [        1:0] lead_line2_i,
+    input logic            start_i,
+    input logic            lead_i,
+    input tag_t            lead_slot_i,
+    input logic      [1:0] lead_valid_i,
+    input elem_idx_t [1:0] lead_k_i,
+    input logic      [1:0] lead_squash_i,
+    input line_t     [1:0] lead_line_i,
+    input logic      [1:0] lead_straddle_i,
+    input line_t     [1:0] lead_line2_i,
 
-    input logic                 ended_i,
-    input logic                 killed_i,
-    input evl_t                 limit_i,
-    input logic                 emit_ok_i,
+    input logic ended_i,
+    input logic killed_i,
+    input evl_t limit_i,
+    input logic emit_ok_i,
 
-    output logic                active_o,
-    output tag_t                slot_o,
-    output logic                finish_o,
-    output logic                dropped_o,
-    output logic                emit_valid_o,
-    output logic                emit_o,
-    output lsu_req_t            emit_req_o,
-    output logic [LineOffW-1:0] emit_first_o,
-    output logic [LineOffW-1:0] emit_last_o
+    output logic                    active_o,
+    output tag_t                    slot_o,
+    output logic                    finish_o,
+    output logic                    dropped_o,
+    output logic                    emit_valid_o,
+    output logic                    emit_o,
+    output lsu_req_t                emit_req_o,
+    output logic     [LineOffW-1:0] emit_first_o,
+    output logic     [LineOffW-1:0] emit_last_o
 );
 
   localparam int unsigned PosW = 13;
@@ -92,29 +92,29 @@ module cvt_lsu_issue_line
   localparam step_table_t StepSkew = step_table(1'b1);
 
   // setup pipeline at allocation
-  logic                  setup1_valid_q;
-  tag_t                  setup1_slot_q;
-  span_t                 setup1_lo_q;
-  span_t                 setup1_hi_q;
-  logic                  setup2_valid_q;
-  tag_t                  setup2_slot_q;
-  setup_t                setup2_q;
-  setup_t [LsuSlots-1:0] setup_q;
+  logic                     setup1_valid_q;
+  tag_t                     setup1_slot_q;
+  span_t                    setup1_lo_q;
+  span_t                    setup1_hi_q;
+  logic                     setup2_valid_q;
+  tag_t                     setup2_slot_q;
+  setup_t                   setup2_q;
+  setup_t    [LsuSlots-1:0] setup_q;
 
   // an instruction is read a few fields at a time, and only the line of a position
   // verilator lint_off UNUSEDSIGNAL
-  instr_t                alloc_instr;
-  instr_t                setup1_instr;
-  pos_t                  setup1_first;
-  pos_t                  setup1_end;
+  instr_t                   alloc_instr;
+  instr_t                   setup1_instr;
+  pos_t                     setup1_first;
+  pos_t                     setup1_end;
   // verilator lint_on UNUSEDSIGNAL
-  off_t                  setup1_x0;
-  off_t                  setup1_x1;
-  elem_idx_t             setup1_seg0;
-  elem_idx_t             setup1_seg1;
-  setup_t                setup1_next;
+  off_t                     setup1_x0;
+  off_t                     setup1_x1;
+  elem_idx_t                setup1_seg0;
+  elem_idx_t                setup1_seg1;
+  setup_t                   setup1_next;
 
-  setup_t                setup2_done;
+  setup_t                   setup2_done;
 
   // offset of the line start within its segment
   always_comb begin
@@ -130,15 +130,15 @@ module cvt_lsu_issue_line
 
   always_comb begin
     setup1_first = pos_t'(setup1_instr.base[PgOffW-1:0]) + pos_t'(setup1_lo_q);
-    setup1_end   = pos_t'(setup1_instr.base[PgOffW-1:0]) + pos_t'(setup1_hi_q) - pos_t'(1);
+    setup1_end = pos_t'(setup1_instr.base[PgOffW-1:0]) + pos_t'(setup1_hi_q) - pos_t'(1);
     setup1_x0    = off_t'({setup1_first[PosW-1:LineOffW], {LineOffW{1'b0}}})
                  - off_t'(setup1_instr.base[PgOffW-1:0]);
-    setup1_x1    = setup1_x0 + off_t'(LineBytes);
-    setup1_seg0  = '0;
+    setup1_x1 = setup1_x0 + off_t'(LineBytes);
+    setup1_seg0 = '0;
     if (!setup1_x0[OffW-1]) begin
       setup1_seg0 = field_seg(elem_idx_t'(setup1_x0 >>> setup1_instr.eew), setup1_instr.nf);
     end
-    setup1_seg1 = field_seg(elem_idx_t'(setup1_x1 >>> setup1_instr.eew), setup1_instr.nf);
+    setup1_seg1           = field_seg(elem_idx_t'(setup1_x1 >>> setup1_instr.eew), setup1_instr.nf);
 
     setup1_next           = '0;
     setup1_next.start_ln  = setup1_first[PosW-1:LineOffW];
@@ -168,10 +168,12 @@ module cvt_lsu_issue_line
       setup1_valid_q <= alloc_valid_i;
       if (alloc_valid_i) begin
         setup1_slot_q <= alloc_slot_i;
-        setup1_lo_q   <= span_t'(alloc_instr.vstart) * span_t'(seg_bytes_of(alloc_instr.nf,
-                                                                              alloc_instr.eew));
-        setup1_hi_q   <= span_t'(alloc_instr.evl) * span_t'(seg_bytes_of(alloc_instr.nf,
-                                                                            alloc_instr.eew));
+        setup1_lo_q <= span_t'(alloc_instr.vstart) * span_t'(seg_bytes_of(
+            alloc_instr.nf, alloc_instr.eew
+        ));
+        setup1_hi_q <= span_t'(alloc_instr.evl) * span_t'(seg_bytes_of(
+            alloc_instr.nf, alloc_instr.eew
+        ));
       end
       setup2_valid_q <= setup1_valid_q;
       if (setup1_valid_q) begin
@@ -200,29 +202,29 @@ module cvt_lsu_issue_line
   seg_bytes_t                  seg_bytes_q;
   seg_bytes_t                  step_segs_q;
   seg_bytes_t                  step_skew_q;
-  logic       [           1:0] page_valid_q;
-  logic       [PpnW-1:0]       page_ppn_q   [2];
+  logic        [          1:0] page_valid_q;
+  logic        [     PpnW-1:0] page_ppn_q    [2];
   logic                        page1_seen_q;
 
   logic                        store_q;
   logic                        masked_q;
-  logic       [           2:0] nf_q;
-  logic       [           1:0] eew_q;
+  logic        [          2:0] nf_q;
+  logic        [          1:0] eew_q;
   logic                        misaligned_q;
-  logic       [      WinW-1:0] window_q;
+  logic        [     WinW-1:0] window_q;
 
   // byte enables of the current line
-  logic       [      WinW-1:0] window;
-  logic       [      ExpW-1:0] expanded;
-  logic       [ExpW+WinW-1:0] padded;
-  logic       [ LineBytes-1:0] be_mask;
-  logic       [     SkewW-1:0] shift;
-  logic       [ LineBytes-1:0] be_range;
-  logic       [ LineBytes-1:0] be;
+  logic        [     WinW-1:0] window;
+  logic        [     ExpW-1:0] expanded;
+  logic        [ExpW+WinW-1:0] padded;
+  logic        [LineBytes-1:0] be_mask;
+  logic        [    SkewW-1:0] shift;
+  logic        [LineBytes-1:0] be_range;
+  logic        [LineBytes-1:0] be;
   span_t                       limit_bytes;
   span_t                       hi_bytes;
-  logic signed [SpanW:0]       lo_rel;
-  logic signed [SpanW:0]       hi_rel;
+  logic signed [      SpanW:0] lo_rel;
+  logic signed [      SpanW:0] hi_rel;
   logic                        page_sel;
   logic                        straddle_wait;
   logic                        beyond;
@@ -314,14 +316,14 @@ module cvt_lsu_issue_line
   end
 
   // leaders
-  setup_t                      start_setup;
+  setup_t       start_setup;
   // verilator lint_off UNUSEDSIGNAL
-  instr_t                      lead_instr;
+  instr_t       lead_instr;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [           1:0] lead_page;
-  logic      [           1:0] lead_page_last;
-  pos_t      [           1:0] lead_pos;
-  pos_t      [           1:0] lead_pos_last;
+  logic   [1:0] lead_page;
+  logic   [1:0] lead_page_last;
+  pos_t   [1:0] lead_pos;
+  pos_t   [1:0] lead_pos_last;
 
   assign start_setup = setup_q[lead_slot_i];
   assign lead_instr  = slot_instr_i[lead_slot_i];
@@ -336,12 +338,12 @@ module cvt_lsu_issue_line
   end
 
   // mask window of the next line, ready before the line's byte enables are built
-  elem_idx_t              seg_next;
-  skew_t                  skew_next;
-  logic      [WinW-1:0]   window_next;
-  logic                   window_masked;
-  vreg_t                  window_mask;
-  elem_idx_t              window_seg;
+  elem_idx_t            seg_next;
+  skew_t                skew_next;
+  logic      [WinW-1:0] window_next;
+  logic                 window_masked;
+  vreg_t                window_mask;
+  elem_idx_t            window_seg;
 
   always_comb begin
     if (first_q) begin

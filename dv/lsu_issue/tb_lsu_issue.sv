@@ -18,34 +18,34 @@ module tb_lsu_issue;
   end
 
   // unit ports
-  logic                            alloc_valid;
-  tag_t                            alloc_slot;
-  lsu_slot_t    [LsuSlots-1:0]     slot;
-  lsu_instr_t   [LsuSlots-1:0]     slot_instr;
-  vreg_t        [LsuSlots-1:0]     mask;
-  tag_mask_t                       mask_valid;
-  logic                            result_valid;
-  result_t                         result;
-  logic                            result_ready;
-  logic                            fault_valid;
-  fault_t                          fault;
-  logic                            fault_ready;
-  logic                            pmp_valid;
-  lsu_pmp_req_t                    pmp;
-  logic                            pmp_deny;
-  tag_mask_t                       ord_clear;
-  logic                            req_valid;
-  lsu_req_t                        req;
-  logic                            req_ready;
-  logic                            lid_wr_valid;
-  lsu_req_t                        lid_wr;
-  logic         [     MaxLids-1:0] lid_free;
-  logic         [             1:0] credit_ret;
-  rows_t        [LsuSlots-1:0]     rows_closed;
-  logic                            rec_valid;
-  fault_t                          rec;
-  logic                            iss_fault_valid;
-  lsu_fault_t                      iss_fault;
+  logic                        alloc_valid;
+  tag_t                        alloc_slot;
+  lsu_slot_t    [LsuSlots-1:0] slot;
+  lsu_instr_t   [LsuSlots-1:0] slot_instr;
+  vreg_t        [LsuSlots-1:0] mask;
+  tag_mask_t                   mask_valid;
+  logic                        result_valid;
+  result_t                     result;
+  logic                        result_ready;
+  logic                        fault_valid;
+  fault_t                      fault;
+  logic                        fault_ready;
+  logic                        pmp_valid;
+  lsu_pmp_req_t                pmp;
+  logic                        pmp_deny;
+  tag_mask_t                   ord_clear;
+  logic                        req_valid;
+  lsu_req_t                    req;
+  logic                        req_ready;
+  logic                        lid_wr_valid;
+  lsu_req_t                    lid_wr;
+  logic         [ MaxLids-1:0] lid_free;
+  logic         [         1:0] credit_ret;
+  rows_t        [LsuSlots-1:0] rows_closed;
+  logic                        rec_valid;
+  fault_t                      rec;
+  logic                        iss_fault_valid;
+  lsu_fault_t                  iss_fault;
 
   cvt_lsu_issue #(
       .Cfg(Cfg)
@@ -83,28 +83,28 @@ module tb_lsu_issue;
   );
 
   // scenario
-  int            errors;
-  string         scenario;
-  int            count;
-  lsu_instr_t    t_instr      [MaxInstr];
-  vreg_t         t_mask       [MaxInstr];
-  logic   [63:0] t_index      [MaxInstr][512];
-  int            t_kill       [MaxInstr];
-  int            t_inject_k   [MaxInstr];
-  int            t_inject_at  [MaxInstr];
-  int            t_ord        [MaxInstr];
-  int            fault_page   [logic [51:0]];
-  logic   [55:0] deny_lo;
-  logic   [55:0] deny_hi;
-  int            ready_pct;
-  int            result_pct;
-  int            split_pct;
-  int            lid_max;
-  logic          full_beats;
-  int            first_req;
-  int            last_req;
-  int            stat_bytes;
-  int            stat_fields;
+  int                errors;
+  string             scenario;
+  int                count;
+  lsu_instr_t        t_instr     [MaxInstr];
+  vreg_t             t_mask      [MaxInstr];
+  logic       [63:0] t_index     [MaxInstr]          [512];
+  int                t_kill      [MaxInstr];
+  int                t_inject_k  [MaxInstr];
+  int                t_inject_at [MaxInstr];
+  int                t_ord       [MaxInstr];
+  int                fault_page  [logic      [51:0]];
+  logic       [55:0] deny_lo;
+  logic       [55:0] deny_hi;
+  int                ready_pct;
+  int                result_pct;
+  int                split_pct;
+  int                lid_max;
+  logic              full_beats;
+  int                first_req;
+  int                last_req;
+  int                stat_bytes;
+  int                stat_fields;
 
   // expected outcome of each instruction
   typedef struct {
@@ -120,24 +120,24 @@ module tb_lsu_issue;
     logic [63:0] va;
   } lane_t;
 
-  part_t         e_parts     [MaxInstr][$];
-  lane_t         e_lanes     [MaxInstr][$];
-  int            e_trans_k   [MaxInstr];
-  int            e_pmp_part  [MaxInstr];
-  int            seen        [MaxInstr][logic [64:0]];
-  int            last_k      [MaxInstr];
-  logic          faulted     [MaxInstr];
-  int            iss_faults  [MaxInstr];
-  int            iss_fault_k [MaxInstr];
-  logic          iss_fault_p2[MaxInstr];
-  logic          passed      [MaxInstr];
-  int            inst_of     [LsuSlots];
-  int            last_inst;
-  int            stat_requests;
-  int            stat_coalesced;
-  int            stat_split;
-  int            stat_denies;
-  int            stat_faults;
+  part_t e_parts        [MaxInstr] [$];
+  lane_t e_lanes        [MaxInstr] [$];
+  int    e_trans_k      [MaxInstr];
+  int    e_pmp_part     [MaxInstr];
+  int    seen           [MaxInstr] [logic [64:0]];
+  int    last_k         [MaxInstr];
+  logic  faulted        [MaxInstr];
+  int    iss_faults     [MaxInstr];
+  int    iss_fault_k    [MaxInstr];
+  logic  iss_fault_p2   [MaxInstr];
+  logic  passed         [MaxInstr];
+  int    inst_of        [LsuSlots];
+  int    last_inst;
+  int    stat_requests;
+  int    stat_coalesced;
+  int    stat_split;
+  int    stat_denies;
+  int    stat_faults;
 
   function automatic logic [43:0] ppn_of(logic [51:0] vpn);
     return vpn[43:0] ^ 44'h0_0000_3a5c_1;
@@ -165,7 +165,7 @@ module tb_lsu_issue;
     lsu_instr_t ins;
     logic [63:0] s;
     ins = t_instr[n];
-    s = 64'(1) << ins.eew;
+    s   = 64'(1) << ins.eew;
     unique case (ins.form)
       FormUnit: return ins.base + 64'(i * (int'(ins.nf) + 1) + f) * s;
       FormStrided: return ins.base + 64'(i) * ins.stride + 64'(f) * s;
@@ -185,8 +185,8 @@ module tb_lsu_issue;
     int s;
     logic [51:0] led[$];
     ins = t_instr[n];
-    nf = int'(ins.nf) + 1;
-    s = 1 << ins.eew;
+    nf  = int'(ins.nf) + 1;
+    s   = 1 << ins.eew;
     e_lanes[n].delete();
     e_parts[n].delete();
     e_trans_k[n] = 1 << 30;
@@ -196,7 +196,7 @@ module tb_lsu_issue;
         logic [63:0] va;
         logic lead;
         int k;
-        k  = i * nf + f;
+        k = i * nf + f;
         va = field_va(n, i, f);
         lead = 1'b1;
         if (ins.form == FormUnit) begin
@@ -223,7 +223,8 @@ module tb_lsu_issue;
             e_parts[n].push_back('{k: k, part2: 1'b0, va: va, len: s});
           end else begin
             e_parts[n].push_back('{k: k, part2: 1'b0, va: va, len: first_len});
-            e_parts[n].push_back('{k: k, part2: 1'b1, va: va + 64'(first_len), len: s - first_len});
+            e_parts[n].push_back('{k: k, part2: 1'b1, va: va + 64'(first_len),
+                                 len: s - first_len});
           end
         end
       end
@@ -242,22 +243,22 @@ module tb_lsu_issue;
   endtask
 
   // drivers
-  result_t   groups     [$];
-  int        group_inst [$];
-  int        groups_left[MaxInstr];
-  int        groups_sent[MaxInstr];
-  logic      planned    [MaxInstr];
-  int        alloc_time [MaxInstr];
-  int        cycle;
-  int        next_alloc;
-  int        next_plan;
-  int        next_record;
-  int        record_wait;
-  logic      slot_busy  [LsuSlots];
-  int        lid_due    [MaxLids];
-  int        lid_owner  [MaxLids];
-  int        credit_due [$];
-  int        credits_out;
+  result_t groups      [       $];
+  int      group_inst  [       $];
+  int      groups_left [MaxInstr];
+  int      groups_sent [MaxInstr];
+  logic    planned     [MaxInstr];
+  int      alloc_time  [MaxInstr];
+  int      cycle;
+  int      next_alloc;
+  int      next_plan;
+  int      next_record;
+  int      record_wait;
+  logic    slot_busy   [LsuSlots];
+  int      lid_due     [ MaxLids];
+  int      lid_owner   [ MaxLids];
+  int      credit_due  [       $];
+  int      credits_out;
 
   task automatic make_groups(int n);
     int l;
@@ -299,8 +300,8 @@ module tb_lsu_issue;
         result_t low;
         result_t high;
         int cut;
-        cut = 1 + ($urandom % 7);
-        low = beat;
+        cut  = 1 + ($urandom % 7);
+        low  = beat;
         high = beat;
         for (int j = 0; j < 8; j++) begin
           if (j < cut) high.lane[j] = '0;
@@ -362,7 +363,8 @@ module tb_lsu_issue;
       errors++;
     end
     if ((r.rows & rows_closed[r.slot]) != '0) begin
-      $error("%s: request of instruction %0d on closed rows %b", scenario, n, r.rows & rows_closed[r.slot]);
+      $error("%s: request of instruction %0d on closed rows %b", scenario, n,
+             r.rows & rows_closed[r.slot]);
       errors++;
     end
     if (r.be == '0) begin
@@ -392,10 +394,10 @@ module tb_lsu_issue;
           int i;
           int f;
           logic [63:0] va;
-          x = int'(r.grp_off) + j;
-          k = x >>> ins.eew;
-          i = k / nf;
-          f = k % nf;
+          x  = int'(r.grp_off) + j;
+          k  = x >>> ins.eew;
+          i  = k / nf;
+          f  = k % nf;
           va = ins.base + 64'(x);
           if (x < 0 || !seg_active(i, n)) begin
             $error("%s: line byte %0d of an inactive field %0d", scenario, j, k);
@@ -406,9 +408,9 @@ module tb_lsu_issue;
             errors++;
           end
           seen[n][{k[8:0], pa_of(va)}]++;
-          rows[f * (1 << ins.emul) + ((i * s) >> 6)] = 1'b1;
+          rows[f*(1<<ins.emul)+((i*s)>>6)] = 1'b1;
           if (k < first_k) begin
-            first_k = k;
+            first_k  = k;
             first_p2 = (x % s) != 0;
           end
         end
@@ -417,7 +419,8 @@ module tb_lsu_issue;
         if (!r.part[0].valid || int'(r.part[0].k) != first_k || int'(r.part[0].off) != first_j
             || int'(r.part[0].seg) != first_k / nf || int'(r.part[0].field) != first_k % nf
             || (r.part[0].skip != 0) != first_p2) begin
-          $error("%s: segment part %p, first field %0d at %0d", scenario, r.part[0], first_k, first_j);
+          $error("%s: segment part %p, first field %0d at %0d", scenario, r.part[0], first_k,
+                 first_j);
           errors++;
         end
       end
@@ -441,10 +444,11 @@ module tb_lsu_issue;
           skip = int'(r.part[p].skip);
           len = s - skip;
           if (64 - int'(r.part[p].off) < len) len = 64 - int'(r.part[p].off);
-          if (!seg_active(k / nf, n) || int'(r.part[p].seg) != k / nf
-              || int'(r.part[p].field) != k % nf) begin
-            $error("%s: part %0d of field %0d: seg %0d field %0d", scenario, p, k,
-                   r.part[p].seg, r.part[p].field);
+          if (!seg_active(
+                  k / nf, n
+              ) || int'(r.part[p].seg) != k / nf || int'(r.part[p].field) != k % nf) begin
+            $error("%s: part %0d of field %0d: seg %0d field %0d", scenario, p, k, r.part[p].seg,
+                   r.part[p].field);
             errors++;
           end
           if (p > 0 && skip != 0) begin
@@ -463,16 +467,16 @@ module tb_lsu_issue;
           va = field_va(n, k / nf, k % nf) + 64'(skip);
           for (int b = 0; b < len; b++) begin
             if (pa_of(va + 64'(b)) != {r.line, 6'(int'(r.part[p].off) + b)}) begin
-              $error("%s: part byte at %h, expected %h", scenario,
-                     {r.line, 6'(int'(r.part[p].off) + b)}, pa_of(va + 64'(b)));
+              $error("%s: part byte at %h, expected %h", scenario, {
+                     r.line, 6'(int'(r.part[p].off) + b)}, pa_of(va + 64'(b)));
               errors++;
             end
             be[int'(r.part[p].off)+b] = 1'b1;
-            seen[n][{k[8:0], pa_of(va + 64'(b))}]++;
+            seen[n][{k[8:0], pa_of(va+64'(b))}]++;
           end
-          rows[int'(r.part[p].field) * (1 << ins.emul) + ((int'(r.part[p].seg) * s) >> 6)] = 1'b1;
+          rows[int'(r.part[p].field)*(1<<ins.emul)+((int'(r.part[p].seg)*s)>>6)] = 1'b1;
           if (p == 0) begin
-            first_k = k;
+            first_k  = k;
             first_p2 = skip != 0;
           end
         end
@@ -507,17 +511,17 @@ module tb_lsu_issue;
 
   // the set of bytes performed against the plan
   task automatic check_instruction(int n);
-    int limit;
-    int expected[logic [64:0]];
-    int performed[logic [64:0]];
+    int   limit;
+    int   expected [logic [64:0]];
+    int   performed[logic [64:0]];
     logic relaxed;
     relaxed = (t_kill[n] >= 0) || (t_inject_k[n] >= 0);
-    limit = e_parts[n].size();
+    limit   = e_parts[n].size();
     if (e_pmp_part[n] >= 0) limit = e_pmp_part[n];
     for (int p = 0; p < limit; p++) begin
       if (t_inject_k[n] >= 0 && e_parts[n][p].k >= t_inject_k[n]) break;
       for (int b = 0; b < e_parts[n][p].len; b++) begin
-        expected[{e_parts[n][p].k[8:0], pa_of(e_parts[n][p].va + 64'(b))}]++;
+        expected[{e_parts[n][p].k[8:0], pa_of(e_parts[n][p].va+64'(b))}]++;
       end
     end
     foreach (expected[key]) begin
@@ -555,7 +559,7 @@ module tb_lsu_issue;
   endtask
 
   // one cycle of every driver, sampled before the edge
-  int ord_seen [LsuSlots];
+  int ord_seen[LsuSlots];
 
   task automatic drive_cycle();
     // checks at the edge
@@ -578,7 +582,7 @@ module tb_lsu_issue;
           $error("%s: identifier %0d given twice", scenario, req.lid);
           errors++;
         end
-        lid_due[req.lid] = cycle + 1 + ($urandom % lid_max);
+        lid_due[req.lid]   = cycle + 1 + ($urandom % lid_max);
         lid_owner[req.lid] = inst_of[req.slot];
         if (req.kind == ReqSeg) begin
           credits_out++;
@@ -598,7 +602,7 @@ module tb_lsu_issue;
       n = inst_of[iss_fault.slot];
       stat_faults++;
       iss_faults[n]++;
-      iss_fault_k[n] = int'(iss_fault.k);
+      iss_fault_k[n]  = int'(iss_fault.k);
       iss_fault_p2[n] = iss_fault.part2;
       if (iss_fault.cause != (t_instr[n].store ? LsuCauseStoreAccess : LsuCauseLoadAccess)
           || iss_fault.tval_valid) begin
@@ -634,7 +638,7 @@ module tb_lsu_issue;
     for (int l = 0; l < MaxLids; l++) begin
       if (lid_due[l] != 0 && lid_due[l] <= cycle) begin
         lid_free[l] = 1'b1;
-        lid_due[l] = 0;
+        lid_due[l]  = 0;
       end
     end
     for (int c = 0; c < credit_due.size() && credit_ret < 2; c++) begin
@@ -688,7 +692,7 @@ module tb_lsu_issue;
       if (t_kill[n] >= 0 && cycle >= alloc_time[n] + t_kill[n]) slot[s].killed = 1'b1;
       if (t_inject_k[n] >= 0 && cycle == alloc_time[n] + t_inject_at[n]
           && (!slot[s].fault || int'(slot[s].fault_k) > t_inject_k[n])) begin
-        slot[s].fault = 1'b1;
+        slot[s].fault   = 1'b1;
         slot[s].fault_k = elem_idx_t'(t_inject_k[n]);
       end
     end
@@ -714,7 +718,7 @@ module tb_lsu_issue;
         int s;
         s = int'(iss_fault.slot);
         if (!slot[s].fault || slot[s].fault_k > iss_fault.k) begin
-          slot[s].fault <= 1'b1;
+          slot[s].fault   <= 1'b1;
           slot[s].fault_k <= iss_fault.k;
         end
       end
@@ -838,11 +842,11 @@ module tb_lsu_issue;
     last_inst = 0;
     for (int s = 0; s < LsuSlots; s++) begin
       slot_busy[s] = 1'b0;
-      inst_of[s] = 0;
-      ord_seen[s] = 0;
+      inst_of[s]   = 0;
+      ord_seen[s]  = 0;
     end
     for (int l = 0; l < MaxLids; l++) begin
-      lid_due[l] = 0;
+      lid_due[l]   = 0;
       lid_owner[l] = 0;
     end
     for (int n = 0; n < count; n++) begin
@@ -869,16 +873,17 @@ module tb_lsu_issue;
     while (!(next_alloc == count && passed[count-1])) begin
       drive_cycle();
       if (cycle > Timeout) begin
-        $error("%s: timeout at instruction %0d (records %0d, groups queued %0d)", name,
-               next_alloc, next_record, groups.size());
+        $error("%s: timeout at instruction %0d (records %0d, groups queued %0d)", name, next_alloc,
+               next_record, groups.size());
         errors++;
         break;
       end
     end
     repeat (30) drive_cycle();
-    $display("%s %s: %0d instructions, %0d cycles, %0d requests (%0d coalesced, %0d second parts), %0d denied checks, %0d faults",
-             (errors == start) ? "pass" : "FAIL", name, count, cycle, stat_requests,
-             stat_coalesced, stat_split, stat_denies, stat_faults);
+    $display(
+        "%s %s: %0d instructions, %0d cycles, %0d requests (%0d coalesced, %0d second parts), %0d denied checks, %0d faults",
+        (errors == start) ? "pass" : "FAIL", name, count, cycle, stat_requests, stat_coalesced,
+        stat_split, stat_denies, stat_faults);
   endtask
 
   // scenarios
@@ -955,9 +960,9 @@ module tb_lsu_issue;
     add(ins);
     for (int i = 0; i < 128; i++) t_index[count-1][i] = 64'((i / 8) * 64 + perm[i%8] * 4);
     ins.form = FormIdxUnord;
-    ins.nf = 3'd1;
+    ins.nf   = 3'd1;
     ins.emul = 2'd2;
-    ins.evl = evl_t'(64);
+    ins.evl  = evl_t'(64);
     add(ins);
     for (int i = 0; i < 64; i++) t_index[count-1][i] = 64'(i * 8 + 4 * (i % 2));
     run("coalesced gathers");
@@ -1047,16 +1052,16 @@ module tb_lsu_issue;
     add(unit_instr(1'b0, 3'd1, 2'd0, 2'd2, 256, 64'h0000_0000_0016_0000));
     t_kill[count-1] = 0;
     add(unit_instr(1'b0, 3'd0, 2'd0, 2'd3, 512, 64'h0000_0000_0017_0010));
-    t_inject_k[count-1] = 200;
+    t_inject_k[count-1]  = 200;
     t_inject_at[count-1] = 14;
     run("ordering gate, kills and faults of other sources");
   endtask
 
   task automatic random_mix(int rounds);
     clear_scenario();
-    ready_pct = 60;
+    ready_pct  = 60;
     result_pct = 60;
-    split_pct = 30;
+    split_pct  = 30;
     for (int n = 0; n < rounds; n++) begin
       lsu_instr_t ins;
       int s;
@@ -1076,19 +1081,34 @@ module tb_lsu_issue;
       ins.base = {44'h0, 8'(n + 32), 12'($urandom)};
       ins.stride = 64'($signed(($urandom % 400) - 200));
       add(ins);
-      t_mask[count-1] = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                         $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                         $urandom, $urandom};
+      t_mask[count-1] = {
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom
+      };
       for (int i = 0; i < 512; i++) begin
         t_index[count-1][i] = ($urandom % 2) ? 64'($urandom % 4096) : 64'(i * s + $urandom % 3);
       end
       if ($urandom % 6 == 0) t_kill[count-1] = $urandom % 30;
       if ($urandom % 6 == 0) begin
-        t_inject_k[count-1] = $urandom % 64;
+        t_inject_k[count-1]  = $urandom % 64;
         t_inject_at[count-1] = $urandom % 30;
       end
       t_ord[count-1] = $urandom % 20;
-      if ($urandom % 5 == 0) fault_page[52'(n + 33)] = 1;
+      if ($urandom % 5 == 0) fault_page[52'(n+33)] = 1;
     end
     deny_lo = {ppn_of(52'd40), 12'h100};
     deny_hi = deny_lo + 56'd40;
