@@ -7,35 +7,35 @@ module cvt_lsu_issue_line
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                     alloc_valid_i,
-    input tag_t                     alloc_slot_i,
-    input instr_t    [LsuSlots-1:0] slot_instr_i,
-    input vreg_t     [LsuSlots-1:0] mask_i,
+    input logic                  alloc_valid_i,
+    input tag_t                  alloc_slot_i,
+    input instr_t [LsuSlots-1:0] slot_instr_i,
+    input vreg_t  [LsuSlots-1:0] mask_i,
 
-    input logic                    start_i,
-    input logic                    lead_i,
-    input tag_t                    lead_slot_i,
-    input logic      [        1:0] lead_valid_i,
-    input elem_idx_t [        1:0] lead_k_i,
-    input logic      [        1:0] lead_squash_i,
-    input line_t     [        1:0] lead_line_i,
-    input logic      [        1:0] lead_straddle_i,
-    input line_t     [        1:0] lead_line2_i,
+    input logic            start_i,
+    input logic            lead_i,
+    input tag_t            lead_slot_i,
+    input logic      [1:0] lead_valid_i,
+    input elem_idx_t [1:0] lead_k_i,
+    input logic      [1:0] lead_squash_i,
+    input line_t     [1:0] lead_line_i,
+    input logic      [1:0] lead_straddle_i,
+    input line_t     [1:0] lead_line2_i,
 
-    input logic                 ended_i,
-    input logic                 killed_i,
-    input evl_t                 limit_i,
-    input logic                 emit_ok_i,
+    input logic ended_i,
+    input logic killed_i,
+    input evl_t limit_i,
+    input logic emit_ok_i,
 
-    output logic                active_o,
-    output tag_t                slot_o,
-    output logic                finish_o,
-    output logic                dropped_o,
-    output logic                emit_valid_o,
-    output logic                emit_o,
-    output lsu_req_t            emit_req_o,
-    output logic [LineOffW-1:0] emit_first_o,
-    output logic [LineOffW-1:0] emit_last_o
+    output logic                    active_o,
+    output tag_t                    slot_o,
+    output logic                    finish_o,
+    output logic                    dropped_o,
+    output logic                    emit_valid_o,
+    output logic                    emit_o,
+    output lsu_req_t                emit_req_o,
+    output logic     [LineOffW-1:0] emit_first_o,
+    output logic     [LineOffW-1:0] emit_last_o
 );
 
   localparam int unsigned PosW = 13;
@@ -75,54 +75,46 @@ module cvt_lsu_issue_line
     seg_bytes_of = seg_bytes_t'((int'(nf) + 1) << eew);
   endfunction
 
-  function automatic seg_bytes_t step_segs_of(logic [2:0] nf, logic [1:0] eew);
-    int unsigned bytes;
-    int unsigned count;
-    bytes = (int'(nf) + 1) << eew;
-    count = 0;
-    for (int unsigned total = bytes; total <= LineBytes; total += bytes) begin
-      count++;
+  // whole segments in a line and the bytes left over, a constant table by {nf, eew}
+  typedef seg_bytes_t step_table_t[32];
+
+  function automatic step_table_t step_table(bit rest);
+    step_table_t values;
+    for (int c = 0; c < 32; c++) begin
+      int unsigned bytes;
+      bytes    = ((c >> 2) + 1) << (c & 3);
+      values[c] = rest ? seg_bytes_t'(LineBytes % bytes) : seg_bytes_t'(LineBytes / bytes);
     end
-    step_segs_of = seg_bytes_t'(count);
+    return values;
   endfunction
 
-  function automatic seg_bytes_t step_skew_of(logic [2:0] nf, logic [1:0] eew);
-    int unsigned bytes;
-    int unsigned rest;
-    bytes = (int'(nf) + 1) << eew;
-    rest = LineBytes;
-    for (int unsigned pass = 0; pass < LineBytes; pass++) begin
-      if (rest >= bytes) begin
-        rest -= bytes;
-      end
-    end
-    step_skew_of = seg_bytes_t'(rest);
-  endfunction
+  localparam step_table_t StepSegs = step_table(1'b0);
+  localparam step_table_t StepSkew = step_table(1'b1);
 
   // setup pipeline at allocation
-  logic                  setup1_valid_q;
-  tag_t                  setup1_slot_q;
-  span_t                 setup1_lo_q;
-  span_t                 setup1_hi_q;
-  logic                  setup2_valid_q;
-  tag_t                  setup2_slot_q;
-  setup_t                setup2_q;
-  setup_t [LsuSlots-1:0] setup_q;
+  logic                     setup1_valid_q;
+  tag_t                     setup1_slot_q;
+  span_t                    setup1_lo_q;
+  span_t                    setup1_hi_q;
+  logic                     setup2_valid_q;
+  tag_t                     setup2_slot_q;
+  setup_t                   setup2_q;
+  setup_t    [LsuSlots-1:0] setup_q;
 
   // an instruction is read a few fields at a time, and only the line of a position
   // verilator lint_off UNUSEDSIGNAL
-  instr_t                alloc_instr;
-  instr_t                setup1_instr;
-  pos_t                  setup1_first;
-  pos_t                  setup1_end;
+  instr_t                   alloc_instr;
+  instr_t                   setup1_instr;
+  pos_t                     setup1_first;
+  pos_t                     setup1_end;
   // verilator lint_on UNUSEDSIGNAL
-  off_t                  setup1_x0;
-  off_t                  setup1_x1;
-  elem_idx_t             setup1_seg0;
-  elem_idx_t             setup1_seg1;
-  setup_t                setup1_next;
+  off_t                     setup1_x0;
+  off_t                     setup1_x1;
+  elem_idx_t                setup1_seg0;
+  elem_idx_t                setup1_seg1;
+  setup_t                   setup1_next;
 
-  setup_t                setup2_done;
+  setup_t                   setup2_done;
 
   // offset of the line start within its segment
   always_comb begin
@@ -138,15 +130,15 @@ module cvt_lsu_issue_line
 
   always_comb begin
     setup1_first = pos_t'(setup1_instr.base[PgOffW-1:0]) + pos_t'(setup1_lo_q);
-    setup1_end   = pos_t'(setup1_instr.base[PgOffW-1:0]) + pos_t'(setup1_hi_q) - pos_t'(1);
+    setup1_end = pos_t'(setup1_instr.base[PgOffW-1:0]) + pos_t'(setup1_hi_q) - pos_t'(1);
     setup1_x0    = off_t'({setup1_first[PosW-1:LineOffW], {LineOffW{1'b0}}})
                  - off_t'(setup1_instr.base[PgOffW-1:0]);
-    setup1_x1    = setup1_x0 + off_t'(LineBytes);
-    setup1_seg0  = '0;
+    setup1_x1 = setup1_x0 + off_t'(LineBytes);
+    setup1_seg0 = '0;
     if (!setup1_x0[OffW-1]) begin
       setup1_seg0 = field_seg(elem_idx_t'(setup1_x0 >>> setup1_instr.eew), setup1_instr.nf);
     end
-    setup1_seg1 = field_seg(elem_idx_t'(setup1_x1 >>> setup1_instr.eew), setup1_instr.nf);
+    setup1_seg1           = field_seg(elem_idx_t'(setup1_x1 >>> setup1_instr.eew), setup1_instr.nf);
 
     setup1_next           = '0;
     setup1_next.start_ln  = setup1_first[PosW-1:LineOffW];
@@ -158,8 +150,8 @@ module cvt_lsu_issue_line
     setup1_next.lo        = setup1_lo_q;
     setup1_next.hi        = setup1_hi_q;
     setup1_next.seg_bytes = seg_bytes_of(setup1_instr.nf, setup1_instr.eew);
-    setup1_next.step_segs = step_segs_of(setup1_instr.nf, setup1_instr.eew);
-    setup1_next.step_skew = step_skew_of(setup1_instr.nf, setup1_instr.eew);
+    setup1_next.step_segs = StepSegs[{setup1_instr.nf, setup1_instr.eew}];
+    setup1_next.step_skew = StepSkew[{setup1_instr.nf, setup1_instr.eew}];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -176,10 +168,12 @@ module cvt_lsu_issue_line
       setup1_valid_q <= alloc_valid_i;
       if (alloc_valid_i) begin
         setup1_slot_q <= alloc_slot_i;
-        setup1_lo_q   <= span_t'(alloc_instr.vstart) * span_t'(seg_bytes_of(alloc_instr.nf,
-                                                                              alloc_instr.eew));
-        setup1_hi_q   <= span_t'(alloc_instr.evl) * span_t'(seg_bytes_of(alloc_instr.nf,
-                                                                            alloc_instr.eew));
+        setup1_lo_q <= span_t'(alloc_instr.vstart) * span_t'(seg_bytes_of(
+            alloc_instr.nf, alloc_instr.eew
+        ));
+        setup1_hi_q <= span_t'(alloc_instr.evl) * span_t'(seg_bytes_of(
+            alloc_instr.nf, alloc_instr.eew
+        ));
       end
       setup2_valid_q <= setup1_valid_q;
       if (setup1_valid_q) begin
@@ -208,46 +202,42 @@ module cvt_lsu_issue_line
   seg_bytes_t                  seg_bytes_q;
   seg_bytes_t                  step_segs_q;
   seg_bytes_t                  step_skew_q;
-  logic       [           1:0] page_valid_q;
-  logic       [PpnW-1:0]       page_ppn_q   [2];
+  logic        [          1:0] page_valid_q;
+  logic        [     PpnW-1:0] page_ppn_q    [2];
   logic                        page1_seen_q;
 
-  // verilator lint_off UNUSEDSIGNAL
-  instr_t                      instr;
-  // verilator lint_on UNUSEDSIGNAL
-  assign instr = slot_instr_i[slot_q];
+  logic                        store_q;
+  logic                        masked_q;
+  logic        [          2:0] nf_q;
+  logic        [          1:0] eew_q;
+  logic                        misaligned_q;
+  logic        [     WinW-1:0] window_q;
 
   // byte enables of the current line
-  logic       [      WinW-1:0] window;
-  logic       [      ExpW-1:0] expanded;
-  logic       [ExpW+WinW-1:0] padded;
-  logic       [ LineBytes-1:0] be_mask;
-  logic       [     SkewW-1:0] shift;
-  logic                        misaligned;
-  logic       [ LineBytes-1:0] be_range;
-  logic       [ LineBytes-1:0] be;
+  logic        [     WinW-1:0] window;
+  logic        [     ExpW-1:0] expanded;
+  logic        [ExpW+WinW-1:0] padded;
+  logic        [LineBytes-1:0] be_mask;
+  logic        [    SkewW-1:0] shift;
+  logic        [LineBytes-1:0] be_range;
+  logic        [LineBytes-1:0] be;
   span_t                       limit_bytes;
   span_t                       hi_bytes;
-  logic signed [SpanW:0]       lo_rel;
-  logic signed [SpanW:0]       hi_rel;
+  logic signed [      SpanW:0] lo_rel;
+  logic signed [      SpanW:0] hi_rel;
   logic                        page_sel;
   logic                        straddle_wait;
   logic                        beyond;
   logic                        last_line;
 
-  always_comb begin
-    window = '1;
-    if (instr.masked) begin
-      window = WinW'(mask_i[slot_q] >> seg_q);
-    end
-  end
+  assign window = window_q;
 
   // each byte of a segment takes the mask bit of its segment
   always_comb begin
     expanded = '0;
     for (int nf = 0; nf < 8; nf++) begin
       for (int eew = 0; eew < 4; eew++) begin
-        if (instr.nf == 3'(nf) && instr.eew == 2'(eew)) begin
+        if (nf_q == 3'(nf) && eew_q == 2'(eew)) begin
           for (int t = 0; t < WinW; t++) begin
             for (int b = 0; b < ((nf + 1) << eew); b++) begin
               if (t * ((nf + 1) << eew) + b < ExpW) begin
@@ -264,7 +254,7 @@ module cvt_lsu_issue_line
   end
 
   always_comb begin
-    limit_bytes = span_t'(limit_i) << instr.eew;
+    limit_bytes = span_t'(limit_i) << eew_q;
     hi_bytes    = (limit_bytes < hi_q) ? limit_bytes : hi_q;
     lo_rel      = $signed({1'b0, lo_q}) - (SpanW + 1)'(x0_q);
     hi_rel      = $signed({1'b0, hi_bytes}) - (SpanW + 1)'(x0_q);
@@ -280,8 +270,7 @@ module cvt_lsu_issue_line
 
   // the last line of the first page holds the first part of a field that straddles into the
   // second one; it waits for that field's leader, or for the end of the instruction
-  assign misaligned = (instr.base[2:0] & ((3'd1 << instr.eew) - 3'd1)) != 3'd0;
-  assign straddle_wait = (ln_q == {1'b0, {(LnW - 1) {1'b1}}}) && be[LineBytes-1] && misaligned
+  assign straddle_wait = (ln_q == {1'b0, {(LnW - 1) {1'b1}}}) && be[LineBytes-1] && misaligned_q
                        && !page1_seen_q && !ended_i;
 
   logic be_zero;
@@ -319,22 +308,22 @@ module cvt_lsu_issue_line
   always_comb begin
     emit_req_o         = '0;
     emit_req_o.slot    = slot_q;
-    emit_req_o.store   = instr.store;
-    emit_req_o.kind    = (instr.nf == 3'd0) ? ReqLine : ReqSeg;
+    emit_req_o.store   = store_q;
+    emit_req_o.kind    = (nf_q == 3'd0) ? ReqLine : ReqSeg;
     emit_req_o.line    = {page_ppn_q[page_sel], ln_q[LnW-2:0]};
     emit_req_o.be      = be;
     emit_req_o.grp_off = grp_off_t'(x0_q);
   end
 
   // leaders
-  setup_t                      start_setup;
+  setup_t       start_setup;
   // verilator lint_off UNUSEDSIGNAL
-  instr_t                      lead_instr;
+  instr_t       lead_instr;
   // verilator lint_on UNUSEDSIGNAL
-  logic      [           1:0] lead_page;
-  logic      [           1:0] lead_page_last;
-  pos_t      [           1:0] lead_pos;
-  pos_t      [           1:0] lead_pos_last;
+  logic   [1:0] lead_page;
+  logic   [1:0] lead_page_last;
+  pos_t   [1:0] lead_pos;
+  pos_t   [1:0] lead_pos_last;
 
   assign start_setup = setup_q[lead_slot_i];
   assign lead_instr  = slot_instr_i[lead_slot_i];
@@ -348,9 +337,50 @@ module cvt_lsu_issue_line
     end
   end
 
+  // mask window of the next line, ready before the line's byte enables are built
+  elem_idx_t            seg_next;
+  skew_t                skew_next;
+  logic      [WinW-1:0] window_next;
+  logic                 window_masked;
+  vreg_t                window_mask;
+  elem_idx_t            window_seg;
+
+  always_comb begin
+    if (first_q) begin
+      seg_next  = seg1_q;
+      skew_next = skew1_q;
+    end else if (skew_q + skew_t'(step_skew_q) >= skew_t'(seg_bytes_q)) begin
+      seg_next  = seg_q + elem_idx_t'(step_segs_q) + elem_idx_t'(1);
+      skew_next = skew_q + skew_t'(step_skew_q) - skew_t'(seg_bytes_q);
+    end else begin
+      seg_next  = seg_q + elem_idx_t'(step_segs_q);
+      skew_next = skew_q + skew_t'(step_skew_q);
+    end
+
+    if (start_i) begin
+      window_masked = lead_instr.masked;
+      window_mask   = mask_i[lead_slot_i];
+      window_seg    = start_setup.seg0;
+    end else begin
+      window_masked = masked_q;
+      window_mask   = mask_i[slot_q];
+      window_seg    = seg_next;
+    end
+    window_next = '1;
+    if (window_masked) begin
+      window_next = WinW'(window_mask >> window_seg);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q     <= 1'b0;
+      store_q      <= 1'b0;
+      nf_q         <= '0;
+      eew_q        <= '0;
+      masked_q     <= 1'b0;
+      misaligned_q <= 1'b0;
+      window_q     <= '0;
       slot_q       <= '0;
       ln_q         <= '0;
       end_ln_q     <= '0;
@@ -374,25 +404,25 @@ module cvt_lsu_issue_line
       end
 
       // next line
+      if (step || start_i) begin
+        window_q <= window_next;
+      end
       if (step) begin
         ln_q    <= ln_q + ln_t'(1);
         x0_q    <= x0_q + off_t'(LineBytes);
         first_q <= 1'b0;
-        if (first_q) begin
-          seg_q  <= seg1_q;
-          skew_q <= skew1_q;
-        end else if (skew_q + skew_t'(step_skew_q) >= skew_t'(seg_bytes_q)) begin
-          seg_q  <= seg_q + elem_idx_t'(step_segs_q) + elem_idx_t'(1);
-          skew_q <= skew_q + skew_t'(step_skew_q) - skew_t'(seg_bytes_q);
-        end else begin
-          seg_q  <= seg_q + elem_idx_t'(step_segs_q);
-          skew_q <= skew_q + skew_t'(step_skew_q);
-        end
+        seg_q   <= seg_next;
+        skew_q  <= skew_next;
       end
 
       if (start_i) begin
         active_q     <= 1'b1;
         slot_q       <= lead_slot_i;
+        store_q      <= lead_instr.store;
+        nf_q         <= lead_instr.nf;
+        eew_q        <= lead_instr.eew;
+        masked_q     <= lead_instr.masked;
+        misaligned_q <= (lead_instr.base[2:0] & ((3'd1 << lead_instr.eew) - 3'd1)) != 3'd0;
         ln_q         <= start_setup.start_ln;
         end_ln_q     <= start_setup.empty ? '0 : start_setup.end_ln;
         x0_q         <= start_setup.x0;
