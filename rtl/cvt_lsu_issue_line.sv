@@ -341,9 +341,8 @@ module cvt_lsu_issue_line
   elem_idx_t            seg_next;
   skew_t                skew_next;
   logic      [WinW-1:0] window_next;
-  logic                 window_masked;
-  vreg_t                window_mask;
-  elem_idx_t            window_seg;
+  logic      [WinW-1:0] window_step;
+  logic      [WinW-1:0] window_start;
 
   always_comb begin
     if (first_q) begin
@@ -357,19 +356,16 @@ module cvt_lsu_issue_line
       skew_next = skew_q + skew_t'(step_skew_q);
     end
 
-    if (start_i) begin
-      window_masked = lead_instr.masked;
-      window_mask   = mask_i[lead_slot_i];
-      window_seg    = start_setup.seg0;
-    end else begin
-      window_masked = masked_q;
-      window_mask   = mask_i[slot_q];
-      window_seg    = seg_next;
+    // both windows are formed, so that the late start decision only selects one
+    window_step = '1;
+    if (masked_q) begin
+      window_step = WinW'(mask_i[slot_q] >> seg_next);
     end
-    window_next = '1;
-    if (window_masked) begin
-      window_next = WinW'(window_mask >> window_seg);
+    window_start = '1;
+    if (lead_instr.masked) begin
+      window_start = WinW'(mask_i[lead_slot_i] >> start_setup.seg0);
     end
+    window_next = start_i ? window_start : window_step;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -465,6 +461,23 @@ module cvt_lsu_issue_line
 `ifndef SYNTHESIS
   // disable iff on the asynchronous reset is not a synchronous use of it
   // verilator lint_off SYNCASYNCNET
+  tag_mask_t setup_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_ready_q <= '0;
+    end else begin
+      if (setup2_valid_q) begin
+        setup_ready_q[setup2_slot_q] <= 1'b1;
+      end
+      if (alloc_valid_i) begin
+        setup_ready_q[alloc_slot_i] <= 1'b0;
+      end
+    end
+  end
+
+  a_setup_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> setup_ready_q[lead_slot_i]);
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q || finish_o);
   a_emit_has_page :
