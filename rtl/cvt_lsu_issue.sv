@@ -265,9 +265,6 @@ module cvt_lsu_issue
   logic     [   MaxLids-1:0] lid_free_q;
   logic     [SegCreditW-1:0] credit_q;
 
-  // a masked line instruction starts only after its mask has arrived
-  // (checked below; the mask itself is read by the line walker)
-
   // stage 2 decision
   evl_t                      i2_limit;
   logic                      i2_deny;

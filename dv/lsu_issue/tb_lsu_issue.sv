@@ -86,14 +86,14 @@ module tb_lsu_issue;
   int                errors;
   string             scenario;
   int                count;
-  lsu_instr_t        t_instr     [MaxInstr];
-  vreg_t             t_mask      [MaxInstr];
-  logic       [63:0] t_index     [MaxInstr]          [512];
-  int                t_kill      [MaxInstr];
-  int                t_inject_k  [MaxInstr];
-  int                t_inject_at [MaxInstr];
-  int                t_ord       [MaxInstr];
-  int                fault_page  [logic      [51:0]];
+  lsu_instr_t        t_instr      [MaxInstr];
+  vreg_t             t_mask       [MaxInstr];
+  logic       [63:0] t_index      [MaxInstr]          [512];
+  int                t_kill       [MaxInstr];
+  int                t_inject_k   [MaxInstr];
+  int                t_inject_at  [MaxInstr];
+  int                t_ord        [MaxInstr];
+  int                fault_page   [logic      [51:0]];
   logic       [55:0] deny_lo;
   logic       [55:0] deny_hi;
   int                ready_pct;
@@ -102,6 +102,7 @@ module tb_lsu_issue;
   int                lid_max;
   logic              full_beats;
   int                first_req;
+  int                first_result;
   int                last_req;
   int                stat_bytes;
   int                stat_fields;
@@ -737,6 +738,7 @@ module tb_lsu_issue;
       fault_valid  <= 1'b0;
     end else begin
       if (result_valid && result_ready) begin
+        if (first_result < 0) first_result = cycle;
         groups_sent[group_inst[0]]++;
         void'(groups.pop_front());
         void'(group_inst.pop_front());
@@ -835,6 +837,7 @@ module tb_lsu_issue;
     stat_faults = 0;
     stat_bytes = 0;
     first_req = -1;
+    first_result = -1;
     last_req = 0;
     next_alloc = 0;
     next_plan = 0;
@@ -1128,6 +1131,12 @@ module tb_lsu_issue;
       add(unit_instr(1'b0, 3'd0, 2'd3, 2'd3, 64, 64'h0000_0000_0020_0000 + 64'(n * 512)));
     end
     run("line throughput, aligned");
+    $display("first line request offered %0d cycles after the first result group was taken",
+             first_req - first_result - 1);
+    if (first_req - first_result - 1 > 4) begin
+      $error("issue latency above 4 cycles");
+      errors++;
+    end
     rate = real'(stat_bytes) / real'(last_req - first_req + 1);
     $display("line path: %0.1f bytes a cycle", rate);
     if (rate < 56.0) begin
