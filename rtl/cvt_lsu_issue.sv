@@ -78,6 +78,7 @@ module cvt_lsu_issue
   logic      [LsuSlots-1:0] denied_q;
   elem_idx_t [LsuSlots-1:0] denied_k_q;
   evl_t      [LsuSlots-1:0] limit;
+  evl_t      [LsuSlots-1:0] limit_q;
   tag_mask_t                killed;
 
   always_comb begin
@@ -136,7 +137,7 @@ module cvt_lsu_issue
       .head_valid_o   (head_valid),
       .head_slot_o    (head_slot),
       .busy_o         (group_busy),
-      .limit_i        (limit[head_slot]),
+      .limit_i        (limit_q[head_slot]),
       .drop_i         (head_drop),
       .lead_valid_o   (lead_valid),
       .lead_k_o       (lead_k),
@@ -162,6 +163,7 @@ module cvt_lsu_issue
 
   // line walker
   logic                    walk_start;
+  logic                    walk_start_ready;
   logic                    walk_lead;
   logic                    walk_ended;
   logic                    walk_emit_ok;
@@ -184,6 +186,8 @@ module cvt_lsu_issue
       .alloc_slot_i   (alloc_slot_i),
       .slot_instr_i   (slot_instr_i),
       .mask_i         (mask_i),
+      .head_valid_i   (head_valid),
+      .start_ready_o  (walk_start_ready),
       .start_i        (walk_start),
       .lead_i         (walk_lead),
       .lead_slot_i    (head_slot),
@@ -195,7 +199,7 @@ module cvt_lsu_issue
       .lead_line2_i   (lead_line2),
       .ended_i        (walk_ended),
       .killed_i       (killed[walk_slot]),
-      .limit_i        (limit[walk_slot]),
+      .limit_i        (limit_q[walk_slot]),
       .emit_ok_i      (walk_emit_ok),
       .active_o       (walk_active),
       .slot_o         (walk_slot),
@@ -228,7 +232,7 @@ module cvt_lsu_issue
           walk_lead = 1'b1;
           head_drop = 1'b1;
         end else if (!started_q[head_slot]) begin
-          if (!walk_active || walk_finish) begin
+          if (!walk_active || (walk_finish && walk_start_ready)) begin
             walk_start = 1'b1;
             walk_lead  = 1'b1;
             head_drop  = 1'b1;
@@ -325,32 +329,28 @@ module cvt_lsu_issue
   // replay: one field part at a time, in field order
   // an instruction is read a few fields at a time
   // verilator lint_off UNUSEDSIGNAL
-  instr_t                   replay_instr;
+  instr_t                  replay_instr;
   // verilator lint_on UNUSEDSIGNAL
-  stage_t                   replay_part;
-  logic      [MaxParts-1:0] replay_parts_next;
-  line_be_t                 replay_be_next;
-  logic                     replay_empty;
-  elem_idx_t                replay_k;
+  stage_t                  replay_part;
+  logic     [MaxParts-1:0] replay_parts_next;
+  line_be_t                replay_be_next;
+  logic                    replay_left;
 
   assign replay_instr = slot_instr_i[replay_data_q.req.slot];
 
   always_comb begin
-    logic     [        LineOffW-1:0] first;
-    logic     [          LineOffW:0] count;
-    logic     [          LineOffW:0] room;
-    logic     [                 2:0] skip;
-    logic     [$clog2(MaxParts)-1:0] pick;
-    grp_off_t                        x_first;
+    logic [        LineOffW-1:0] first;
+    logic [          LineOffW:0] count;
+    logic [          LineOffW:0] room;
+    logic [                 2:0] skip;
+    logic [$clog2(MaxParts)-1:0] pick;
 
     replay_part       = replay_data_q;
     replay_parts_next = replay_parts_q;
     replay_be_next    = replay_be_q;
-    replay_k          = '0;
     first             = '0;
     count             = '0;
     pick              = '0;
-    x_first           = '0;
     skip              = '0;
 
     if (replay_data_q.req.kind == ReqElem) begin
@@ -363,7 +363,6 @@ module cvt_lsu_issue
       replay_part.req.part[0] = replay_data_q.req.part[pick];
       first = replay_data_q.req.part[pick].off;
       skip = replay_data_q.req.part[pick].skip;
-      replay_k = replay_data_q.req.part[pick].k;
       replay_parts_next[pick] = 1'b0;
     end else begin
       for (int j = LineBytes - 1; j >= 0; j--) begin
@@ -371,9 +370,7 @@ module cvt_lsu_issue
           first = LineOffW'(j);
         end
       end
-      x_first  = replay_data_q.req.grp_off + grp_off_t'(first);
-      skip     = 3'(x_first) & ((3'd1 << replay_instr.eew) - 3'd1);
-      replay_k = elem_idx_t'(x_first >>> replay_instr.eew);
+      skip = (3'(replay_data_q.req.grp_off) + 3'(first)) & ((3'd1 << replay_instr.eew) - 3'd1);
     end
 
     room  = (LineOffW + 1)'(LineBytes) - (LineOffW + 1)'(first);
@@ -388,12 +385,13 @@ module cvt_lsu_issue
       replay_be_next = replay_be_q & ~replay_part.req.be;
       replay_part.req.be = replay_part.req.be & replay_be_q;
     end
-    replay_empty = (replay_data_q.req.kind == ReqElem) ? (replay_parts_next == '0) :
-        (replay_be_next == '0);
   end
 
-  assign replay_stop = replay_q && (killed[replay_data_q.req.slot]
-                                 || evl_t'(replay_k) >= limit[replay_data_q.req.slot]
+  // a replay ends a cycle after its last part, which keeps the part search off the control path
+  assign replay_left = (replay_data_q.req.kind == ReqElem) ? (replay_parts_q != '0) :
+      (replay_be_q != '0);
+
+  assign replay_stop = replay_q && (killed[replay_data_q.req.slot] || !replay_left
                                  || (i2_fault && i2_data_q.req.slot == replay_data_q.req.slot));
   assign replay_take = replay_q && !replay_stop && i1_load_ok;
   assign held_take = !replay_q && held_q && i1_load_ok;
@@ -556,6 +554,7 @@ module cvt_lsu_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q         <= 1'b0;
+      limit_q           <= '1;
       record_q          <= 1'b0;
       record_data_q     <= '0;
       rec_valid_q       <= 1'b0;
@@ -587,6 +586,7 @@ module cvt_lsu_issue
       iss_fault_q       <= '0;
     end else begin
       running_q <= 1'b1;
+      limit_q   <= limit;
 
       // records
       if (fault_valid_i && fault_ready_o) begin
@@ -659,9 +659,6 @@ module cvt_lsu_issue
       end else if (replay_take) begin
         replay_parts_q <= replay_parts_next;
         replay_be_q    <= replay_be_next;
-        if (replay_empty) begin
-          replay_q <= 1'b0;
-        end
       end
       if (i1_to_held) begin
         held_q      <= 1'b1;

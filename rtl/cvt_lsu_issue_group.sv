@@ -193,7 +193,8 @@ module cvt_lsu_issue_group
   assign limit_parts = ((head_instr.form == FormIdxUnord) && (head_instr.nf == 3'd0)) ?
       count_t'(Cfg.coalesce) : count_t'(MaxParts);
 
-  assign elem_dead_o  = head_valid_q && ((head_q.count == '0) || (evl_t'(head_q.lane[0].k) >= limit_i));
+  assign elem_dead_o  = head_valid_q && ((head_q.count == '0) || (evl_t'(head_q.lane[0].k) >= limit_i)
+                                      || head_q.lane[0].squash);
   assign elem_valid_o = head_valid_q && !elem_dead_o;
 
   always_comb begin
@@ -201,7 +202,7 @@ module cvt_lsu_issue_group
     chain[0]  = chain_run;
     for (int m = 1; m < Lanes; m++) begin
       chain_run = chain_run && (count_t'(m) < head_q.count) && (count_t'(m) < limit_parts)
-                && (evl_t'(head_q.lane[m].k) < limit_i)
+                && (evl_t'(head_q.lane[m].k) < limit_i) && !head_q.lane[m].squash
                 && ((m == 1 && head_q.half) ? head_q.link2[0] : head_q.link1[m-1]);
       chain[m] = chain_run;
     end

@@ -12,15 +12,17 @@ module cvt_lsu_issue_line
     input instr_t [LsuSlots-1:0] slot_instr_i,
     input vreg_t  [LsuSlots-1:0] mask_i,
 
-    input logic            start_i,
-    input logic            lead_i,
-    input tag_t            lead_slot_i,
-    input logic      [1:0] lead_valid_i,
-    input elem_idx_t [1:0] lead_k_i,
-    input logic      [1:0] lead_squash_i,
-    input line_t     [1:0] lead_line_i,
-    input logic      [1:0] lead_straddle_i,
-    input line_t     [1:0] lead_line2_i,
+    input  logic            head_valid_i,
+    output logic            start_ready_o,
+    input  logic            start_i,
+    input  logic            lead_i,
+    input  tag_t            lead_slot_i,
+    input  logic      [1:0] lead_valid_i,
+    input  elem_idx_t [1:0] lead_k_i,
+    input  logic      [1:0] lead_squash_i,
+    input  line_t     [1:0] lead_line_i,
+    input  logic      [1:0] lead_straddle_i,
+    input  line_t     [1:0] lead_line2_i,
 
     input logic ended_i,
     input logic killed_i,
@@ -192,11 +194,9 @@ module cvt_lsu_issue_line
   ln_t                         ln_q;
   ln_t                         end_ln_q;
   off_t                        x0_q;
-  elem_idx_t                   seg_q;
   skew_t                       skew_q;
-  logic                        first_q;
-  elem_idx_t                   seg1_q;
-  skew_t                       skew1_q;
+  elem_idx_t                   seg_after_q;
+  skew_t                       skew_after_q;
   span_t                       lo_q;
   span_t                       hi_q;
   seg_bytes_t                  seg_bytes_q;
@@ -343,57 +343,68 @@ module cvt_lsu_issue_line
   logic      [WinW-1:0] window_next;
   logic      [WinW-1:0] window_step;
   logic      [WinW-1:0] window_start;
+  logic      [WinW-1:0] start_window_q;
+  logic                 start_window_valid_q;
+  tag_t                 start_window_slot_q;
 
   always_comb begin
-    if (first_q) begin
-      seg_next  = seg1_q;
-      skew_next = skew1_q;
-    end else if (skew_q + skew_t'(step_skew_q) >= skew_t'(seg_bytes_q)) begin
-      seg_next  = seg_q + elem_idx_t'(step_segs_q) + elem_idx_t'(1);
-      skew_next = skew_q + skew_t'(step_skew_q) - skew_t'(seg_bytes_q);
+    // the line after next, so that the next window comes from a register
+    if (skew_after_q + skew_t'(step_skew_q) >= skew_t'(seg_bytes_q)) begin
+      seg_next  = seg_after_q + elem_idx_t'(step_segs_q) + elem_idx_t'(1);
+      skew_next = skew_after_q + skew_t'(step_skew_q) - skew_t'(seg_bytes_q);
     end else begin
-      seg_next  = seg_q + elem_idx_t'(step_segs_q);
-      skew_next = skew_q + skew_t'(step_skew_q);
+      seg_next  = seg_after_q + elem_idx_t'(step_segs_q);
+      skew_next = skew_after_q + skew_t'(step_skew_q);
     end
 
     // both windows are formed, so that the late start decision only selects one
     window_step = '1;
     if (masked_q) begin
-      window_step = WinW'(mask_i[slot_q] >> seg_next);
+      window_step = WinW'(mask_i[slot_q] >> seg_after_q);
     end
     window_start = '1;
     if (lead_instr.masked) begin
       window_start = WinW'(mask_i[lead_slot_i] >> start_setup.seg0);
     end
-    window_next = start_i ? window_start : window_step;
+    // a start behind a finishing instruction takes the window prepared in the cycle before
+    if (!start_i) begin
+      window_next = window_step;
+    end else if (active_q) begin
+      window_next = start_window_q;
+    end else begin
+      window_next = window_start;
+    end
   end
+
+  assign start_ready_o = !active_q || (start_window_valid_q && start_window_slot_q == lead_slot_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q     <= 1'b0;
-      store_q      <= 1'b0;
-      nf_q         <= '0;
-      eew_q        <= '0;
-      masked_q     <= 1'b0;
-      misaligned_q <= 1'b0;
-      window_q     <= '0;
-      slot_q       <= '0;
-      ln_q         <= '0;
-      end_ln_q     <= '0;
-      x0_q         <= '0;
-      seg_q        <= '0;
-      skew_q       <= '0;
-      first_q      <= 1'b0;
-      seg1_q       <= '0;
-      skew1_q      <= '0;
-      lo_q         <= '0;
-      hi_q         <= '0;
-      seg_bytes_q  <= '0;
-      step_segs_q  <= '0;
-      step_skew_q  <= '0;
-      page_valid_q <= '0;
-      page_ppn_q   <= '{default: '0};
-      page1_seen_q <= 1'b0;
+      active_q             <= 1'b0;
+      store_q              <= 1'b0;
+      nf_q                 <= '0;
+      eew_q                <= '0;
+      masked_q             <= 1'b0;
+      misaligned_q         <= 1'b0;
+      window_q             <= '0;
+      start_window_valid_q <= 1'b0;
+      start_window_slot_q  <= '0;
+      start_window_q       <= '0;
+      slot_q               <= '0;
+      ln_q                 <= '0;
+      end_ln_q             <= '0;
+      x0_q                 <= '0;
+      skew_q               <= '0;
+      seg_after_q          <= '0;
+      skew_after_q         <= '0;
+      lo_q                 <= '0;
+      hi_q                 <= '0;
+      seg_bytes_q          <= '0;
+      step_segs_q          <= '0;
+      step_skew_q          <= '0;
+      page_valid_q         <= '0;
+      page_ppn_q           <= '{default: '0};
+      page1_seen_q         <= 1'b0;
     end else begin
       if (finish_o) begin
         active_q <= 1'b0;
@@ -403,12 +414,15 @@ module cvt_lsu_issue_line
       if (step || start_i) begin
         window_q <= window_next;
       end
+      start_window_valid_q <= head_valid_i;
+      start_window_slot_q  <= lead_slot_i;
+      start_window_q       <= window_start;
       if (step) begin
-        ln_q    <= ln_q + ln_t'(1);
-        x0_q    <= x0_q + off_t'(LineBytes);
-        first_q <= 1'b0;
-        seg_q   <= seg_next;
-        skew_q  <= skew_next;
+        ln_q         <= ln_q + ln_t'(1);
+        x0_q         <= x0_q + off_t'(LineBytes);
+        skew_q       <= skew_after_q;
+        seg_after_q  <= seg_next;
+        skew_after_q <= skew_next;
       end
 
       if (start_i) begin
@@ -422,11 +436,9 @@ module cvt_lsu_issue_line
         ln_q         <= start_setup.start_ln;
         end_ln_q     <= start_setup.empty ? '0 : start_setup.end_ln;
         x0_q         <= start_setup.x0;
-        seg_q        <= start_setup.seg0;
         skew_q       <= start_setup.skew0;
-        first_q      <= 1'b1;
-        seg1_q       <= start_setup.seg1;
-        skew1_q      <= start_setup.skew1;
+        seg_after_q  <= start_setup.seg1;
+        skew_after_q <= start_setup.skew1;
         lo_q         <= start_setup.lo;
         hi_q         <= start_setup.empty ? '0 : start_setup.hi;
         seg_bytes_q  <= start_setup.seg_bytes;
