@@ -72,6 +72,36 @@ module cvt_lsu_issue
     return line_be_t'(((65'd1 << count) - 65'd1) << first);
   endfunction
 
+  // The instruction fields that deep paths read are copied into local registers a cycle
+  // after allocation, which keeps the queue's output wiring off those paths. The line walker
+  // sees the allocation a cycle late for the same reason.
+  instr_t [LsuSlots-1:0] instr_q;
+  logic                  alloc_q;
+  tag_t                  alloc_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      instr_q      <= '0;
+      alloc_q      <= 1'b0;
+      alloc_slot_q <= '0;
+    end else begin
+      alloc_q      <= alloc_valid_i;
+      alloc_slot_q <= alloc_slot_i;
+      for (int s = 0; s < LsuSlots; s++) begin
+        instr_q[s]        <= '0;
+        instr_q[s].form   <= slot_instr_i[s].form;
+        instr_q[s].store  <= slot_instr_i[s].store;
+        instr_q[s].nf     <= slot_instr_i[s].nf;
+        instr_q[s].eew    <= slot_instr_i[s].eew;
+        instr_q[s].emul   <= slot_instr_i[s].emul;
+        instr_q[s].masked <= slot_instr_i[s].masked;
+        instr_q[s].evl    <= slot_instr_i[s].evl;
+        instr_q[s].vstart <= slot_instr_i[s].vstart;
+        instr_q[s].base   <= VaW'(slot_instr_i[s].base[PgOffW-1:0]);
+      end
+    end
+  end
+
   // per-slot fault limits
   logic      [LsuSlots-1:0] squash_q;
   elem_idx_t [LsuSlots-1:0] squash_k_q;
@@ -79,6 +109,7 @@ module cvt_lsu_issue
   elem_idx_t [LsuSlots-1:0] denied_k_q;
   evl_t      [LsuSlots-1:0] limit;
   evl_t      [LsuSlots-1:0] limit_q;
+  evl_t                     walk_limit_q;
   tag_mask_t                killed;
 
   always_comb begin
@@ -127,7 +158,7 @@ module cvt_lsu_issue
   ) u_group (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .slot_instr_i   (slot_instr_i),
+      .slot_instr_i   (instr_q),
       .result_valid_i (result_valid_i),
       .result_i       (result_i),
       .result_ready_o (result_ready_o),
@@ -182,9 +213,9 @@ module cvt_lsu_issue
   ) u_line (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .alloc_valid_i  (alloc_valid_i),
-      .alloc_slot_i   (alloc_slot_i),
-      .slot_instr_i   (slot_instr_i),
+      .alloc_valid_i  (alloc_q),
+      .alloc_slot_i   (alloc_slot_q),
+      .slot_instr_i   (instr_q),
       .mask_i         (mask_i),
       .head_valid_i   (head_valid),
       .start_ready_o  (walk_start_ready),
@@ -199,7 +230,7 @@ module cvt_lsu_issue
       .lead_line2_i   (lead_line2),
       .ended_i        (walk_ended),
       .killed_i       (killed[walk_slot]),
-      .limit_i        (limit_q[walk_slot]),
+      .limit_i        (walk_limit_q),
       .emit_ok_i      (walk_emit_ok),
       .active_o       (walk_active),
       .slot_o         (walk_slot),
@@ -217,7 +248,7 @@ module cvt_lsu_issue
   logic      head_line;
   logic      head_ours;
 
-  assign head_line = slot_instr_i[head_slot].form == FormUnit;
+  assign head_line = instr_q[head_slot].form == FormUnit;
   assign head_ours = walk_active && (walk_slot == head_slot);
 
   always_comb begin
@@ -336,7 +367,7 @@ module cvt_lsu_issue
   line_be_t                replay_be_next;
   logic                    replay_left;
 
-  assign replay_instr = slot_instr_i[replay_data_q.req.slot];
+  assign replay_instr = instr_q[replay_data_q.req.slot];
 
   always_comb begin
     logic [        LineOffW-1:0] first;
@@ -433,7 +464,7 @@ module cvt_lsu_issue
   // verilator lint_on UNUSEDSIGNAL
   stage_t i2_next;
 
-  assign i1_instr = slot_instr_i[i1_data_q.req.slot];
+  assign i1_instr = instr_q[i1_data_q.req.slot];
 
   always_comb begin
     grp_off_t x_first;
@@ -502,7 +533,7 @@ module cvt_lsu_issue
   rows_t  out_below;
   logic   out_fire;
 
-  assign out_instr = slot_instr_i[out_data_q.slot];
+  assign out_instr = instr_q[out_data_q.slot];
   assign out_fire  = out_q && req_ready_i;
 
   always_comb begin
@@ -555,6 +586,7 @@ module cvt_lsu_issue
     if (!rst_ni) begin
       running_q         <= 1'b0;
       limit_q           <= '1;
+      walk_limit_q      <= '1;
       record_q          <= 1'b0;
       record_data_q     <= '0;
       rec_valid_q       <= 1'b0;
@@ -586,7 +618,8 @@ module cvt_lsu_issue
       iss_fault_q       <= '0;
     end else begin
       running_q <= 1'b1;
-      limit_q   <= limit;
+      limit_q <= limit;
+      walk_limit_q <= limit[walk_start?head_slot : walk_slot];
 
       // records
       if (fault_valid_i && fault_ready_o) begin

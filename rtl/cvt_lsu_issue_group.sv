@@ -59,6 +59,9 @@ module cvt_lsu_issue_group
 
   typedef struct packed {
     tag_t              tag;
+    logic              store;
+    logic              coalesce;
+    logic [1:0]        eew;
     count_t            count;
     logic              half;
     lane_t [Lanes-1:0] lane;
@@ -74,12 +77,10 @@ module cvt_lsu_issue_group
   group_t             in_group;
   lane_t  [Lanes-1:0] in_raw;
   count_t [Lanes-1:0] in_pos;
-  logic               in_coalesce;
   count_t             in_running;
   logic               in_fire;
 
-  assign in_instr    = slot_instr_i[result_i.tag];
-  assign in_coalesce = (in_instr.form == FormIdxUnord) && (in_instr.nf == 3'd0);
+  assign in_instr = slot_instr_i[result_i.tag];
 
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
@@ -103,9 +104,12 @@ module cvt_lsu_issue_group
       in_running = in_running + count_t'(result_i.lane[j].valid);
     end
 
-    in_group       = '0;
-    in_group.tag   = result_i.tag;
-    in_group.count = in_running;
+    in_group          = '0;
+    in_group.tag      = result_i.tag;
+    in_group.store    = in_instr.store;
+    in_group.coalesce = (in_instr.form == FormIdxUnord) && (in_instr.nf == 3'd0);
+    in_group.eew      = in_instr.eew;
+    in_group.count    = in_running;
     for (int m = 0; m < Lanes; m++) begin
       for (int j = m; j < Lanes; j++) begin
         if (result_i.lane[j].valid && in_pos[j] == count_t'(m)) begin
@@ -114,14 +118,13 @@ module cvt_lsu_issue_group
       end
     end
 
-    // links between neighbouring parts that may share a request
+    // neighbouring parts in one line; the segment rule is applied when the request is built,
+    // which keeps the segment multiply off the line compares
     for (int m = 0; m + 1 < Lanes; m++) begin
-      logic rule;
-      rule = in_coalesce || (in_group.lane[m].seg == in_group.lane[m+1].seg);
       in_group.link1[m] = !in_group.lane[m].split
-                        && (in_group.lane[m].line1 == in_group.lane[m+1].line1) && rule;
+                        && (in_group.lane[m].line1 == in_group.lane[m+1].line1);
       in_group.link2[m] = in_group.lane[m].split
-                        && (in_group.lane[m].line2 == in_group.lane[m+1].line1) && rule;
+                        && (in_group.lane[m].line2 == in_group.lane[m+1].line1);
     end
   end
 
@@ -173,10 +176,6 @@ module cvt_lsu_issue_group
   end
 
   // element request from the head lanes
-  // an instruction is read a few fields at a time
-  // verilator lint_off UNUSEDSIGNAL
-  instr_t                 head_instr;
-  // verilator lint_on UNUSEDSIGNAL
   logic   [    Lanes-1:0] chain;
   logic                   chain_run;
   count_t                 taken;
@@ -184,14 +183,14 @@ module cvt_lsu_issue_group
   logic                   next_half;
   logic                   done_after;
   count_t                 limit_parts;
-  logic   [   LineOffW:0] part_len    [Lanes];
-  logic   [LineBytes-1:0] part_bytes  [Lanes];
+  logic                   head_coalesce;
+  logic   [   LineOffW:0] part_len      [Lanes];
+  logic   [LineBytes-1:0] part_bytes    [Lanes];
   logic   [          3:0] field_bytes;
 
-  assign head_instr = slot_instr_i[head_q.tag];
-  assign field_bytes = 4'd1 << head_instr.eew;
-  assign limit_parts = ((head_instr.form == FormIdxUnord) && (head_instr.nf == 3'd0)) ?
-      count_t'(Cfg.coalesce) : count_t'(MaxParts);
+  assign field_bytes = 4'd1 << head_q.eew;
+  assign head_coalesce = head_q.coalesce;
+  assign limit_parts = head_coalesce ? count_t'(Cfg.coalesce) : count_t'(MaxParts);
 
   assign elem_dead_o  = head_valid_q && ((head_q.count == '0) || (evl_t'(head_q.lane[0].k) >= limit_i)
                                       || head_q.lane[0].squash);
@@ -203,6 +202,7 @@ module cvt_lsu_issue_group
     for (int m = 1; m < Lanes; m++) begin
       chain_run = chain_run && (count_t'(m) < head_q.count) && (count_t'(m) < limit_parts)
                 && (evl_t'(head_q.lane[m].k) < limit_i) && !head_q.lane[m].squash
+                && (head_coalesce || head_q.lane[m].seg == head_q.lane[m-1].seg)
                 && ((m == 1 && head_q.half) ? head_q.link2[0] : head_q.link1[m-1]);
       chain[m] = chain_run;
     end
@@ -229,7 +229,7 @@ module cvt_lsu_issue_group
   always_comb begin
     elem_req_o       = '0;
     elem_req_o.slot  = head_q.tag;
-    elem_req_o.store = head_instr.store;
+    elem_req_o.store = head_q.store;
     elem_req_o.kind  = ReqElem;
     elem_req_o.line  = head_q.half ? head_q.lane[0].line2 : head_q.lane[0].line1;
     for (int m = 0; m < Lanes; m++) begin

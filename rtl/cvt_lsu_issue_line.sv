@@ -94,29 +94,49 @@ module cvt_lsu_issue_line
   localparam step_table_t StepSkew = step_table(1'b1);
 
   // setup pipeline at allocation
-  logic                     setup1_valid_q;
-  tag_t                     setup1_slot_q;
-  span_t                    setup1_lo_q;
-  span_t                    setup1_hi_q;
-  logic                     setup2_valid_q;
-  tag_t                     setup2_slot_q;
-  setup_t                   setup2_q;
-  setup_t    [LsuSlots-1:0] setup_q;
+  logic                  setup1_valid_q;
+  tag_t                  setup1_slot_q;
+  span_t                 setup1_lo_q;
+  span_t                 setup1_hi_q;
+  logic                  setup2_valid_q;
+  tag_t                  setup2_slot_q;
+  setup_t                setup2_q;
+  setup_t [LsuSlots-1:0] setup_q;
 
   // an instruction is read a few fields at a time, and only the line of a position
   // verilator lint_off UNUSEDSIGNAL
-  instr_t                   alloc_instr;
-  instr_t                   setup1_instr;
-  pos_t                     setup1_first;
-  pos_t                     setup1_end;
+  instr_t                alloc_instr;
+  instr_t                setup1_instr;
+  pos_t                  setup1_first;
+  pos_t                  setup1_end;
   // verilator lint_on UNUSEDSIGNAL
-  off_t                     setup1_x0;
-  off_t                     setup1_x1;
-  elem_idx_t                setup1_seg0;
-  elem_idx_t                setup1_seg1;
-  setup_t                   setup1_next;
+  off_t                  setup1_x0;
+  off_t                  setup1_x1;
+  setup_t                setup1_next;
+  logic                  setup_mid_valid_q;
+  tag_t                  setup_mid_slot_q;
+  setup_t                setup_mid_q;
+  off_t                  setup_mid_x1_q;
+  setup_t                setup_mid_next;
+  // verilator lint_off UNUSEDSIGNAL
+  instr_t                setup_mid_instr;
+  // verilator lint_on UNUSEDSIGNAL
 
-  setup_t                   setup2_done;
+  // segments of the first two lines
+  assign setup_mid_instr = slot_instr_i[setup_mid_slot_q];
+
+  always_comb begin
+    setup_mid_next = setup_mid_q;
+    setup_mid_next.seg0 = '0;
+    if (!setup_mid_q.x0[OffW-1]) begin
+      setup_mid_next.seg0 =
+          field_seg(elem_idx_t'(setup_mid_q.x0 >>> setup_mid_instr.eew), setup_mid_instr.nf);
+    end
+    setup_mid_next.seg1 =
+        field_seg(elem_idx_t'(setup_mid_x1_q >>> setup_mid_instr.eew), setup_mid_instr.nf);
+  end
+
+  setup_t setup2_done;
 
   // offset of the line start within its segment
   always_comb begin
@@ -136,21 +156,14 @@ module cvt_lsu_issue_line
     setup1_x0    = off_t'({setup1_first[PosW-1:LineOffW], {LineOffW{1'b0}}})
                  - off_t'(setup1_instr.base[PgOffW-1:0]);
     setup1_x1 = setup1_x0 + off_t'(LineBytes);
-    setup1_seg0 = '0;
-    if (!setup1_x0[OffW-1]) begin
-      setup1_seg0 = field_seg(elem_idx_t'(setup1_x0 >>> setup1_instr.eew), setup1_instr.nf);
-    end
-    setup1_seg1           = field_seg(elem_idx_t'(setup1_x1 >>> setup1_instr.eew), setup1_instr.nf);
 
-    setup1_next           = '0;
-    setup1_next.start_ln  = setup1_first[PosW-1:LineOffW];
-    setup1_next.end_ln    = setup1_end[PosW-1:LineOffW];
-    setup1_next.empty     = setup1_lo_q >= setup1_hi_q;
-    setup1_next.x0        = setup1_x0;
-    setup1_next.seg0      = setup1_seg0;
-    setup1_next.seg1      = setup1_seg1;
-    setup1_next.lo        = setup1_lo_q;
-    setup1_next.hi        = setup1_hi_q;
+    setup1_next = '0;
+    setup1_next.start_ln = setup1_first[PosW-1:LineOffW];
+    setup1_next.end_ln = setup1_end[PosW-1:LineOffW];
+    setup1_next.empty = setup1_lo_q >= setup1_hi_q;
+    setup1_next.x0 = setup1_x0;
+    setup1_next.lo = setup1_lo_q;
+    setup1_next.hi = setup1_hi_q;
     setup1_next.seg_bytes = seg_bytes_of(setup1_instr.nf, setup1_instr.eew);
     setup1_next.step_segs = StepSegs[{setup1_instr.nf, setup1_instr.eew}];
     setup1_next.step_skew = StepSkew[{setup1_instr.nf, setup1_instr.eew}];
@@ -158,14 +171,18 @@ module cvt_lsu_issue_line
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      setup1_valid_q <= 1'b0;
-      setup1_slot_q  <= '0;
-      setup1_lo_q    <= '0;
-      setup1_hi_q    <= '0;
-      setup2_valid_q <= 1'b0;
-      setup2_slot_q  <= '0;
-      setup2_q       <= '0;
-      setup_q        <= '0;
+      setup1_valid_q    <= 1'b0;
+      setup1_slot_q     <= '0;
+      setup1_lo_q       <= '0;
+      setup1_hi_q       <= '0;
+      setup_mid_valid_q <= 1'b0;
+      setup_mid_slot_q  <= '0;
+      setup_mid_q       <= '0;
+      setup_mid_x1_q    <= '0;
+      setup2_valid_q    <= 1'b0;
+      setup2_slot_q     <= '0;
+      setup2_q          <= '0;
+      setup_q           <= '0;
     end else begin
       setup1_valid_q <= alloc_valid_i;
       if (alloc_valid_i) begin
@@ -177,10 +194,16 @@ module cvt_lsu_issue_line
             alloc_instr.nf, alloc_instr.eew
         ));
       end
-      setup2_valid_q <= setup1_valid_q;
+      setup_mid_valid_q <= setup1_valid_q;
       if (setup1_valid_q) begin
-        setup2_slot_q <= setup1_slot_q;
-        setup2_q      <= setup1_next;
+        setup_mid_slot_q <= setup1_slot_q;
+        setup_mid_q      <= setup1_next;
+        setup_mid_x1_q   <= setup1_x1;
+      end
+      setup2_valid_q <= setup_mid_valid_q;
+      if (setup_mid_valid_q) begin
+        setup2_slot_q <= setup_mid_slot_q;
+        setup2_q      <= setup_mid_next;
       end
       if (setup2_valid_q) begin
         setup_q[setup2_slot_q] <= setup2_done;

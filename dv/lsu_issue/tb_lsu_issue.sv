@@ -699,7 +699,7 @@ module tb_lsu_issue;
     end
 
     // translation: groups of each allocated instruction in order
-    if (next_plan < next_alloc && cycle >= alloc_time[next_plan] + 3) begin
+    if (next_plan < next_alloc && cycle >= alloc_time[next_plan] + 6) begin
       make_groups(next_plan);
       planned[next_plan] = 1'b1;
       next_plan++;
