@@ -560,10 +560,20 @@ module tb_lsu_issue;
   endtask
 
   // one cycle of every driver, sampled before the edge
-  int ord_seen[LsuSlots];
+  int        ord_seen    [LsuSlots];
+
+  tag_mask_t killed_seen;
+  logic      offer_prev;
+  logic      taken_prev;
 
   task automatic drive_cycle();
     // checks at the edge
+    if (req_valid && (!offer_prev || taken_prev) && killed_seen[req.slot]) begin
+      $error("%s: new request of slot %0d offered after its kill was visible", scenario, req.slot);
+      errors++;
+    end
+    offer_prev = req_valid;
+    taken_prev = req_valid && req_ready;
     if (req_valid && req_ready) begin
       if (ord_seen[req.slot] == 0) begin
         $error("%s: request of slot %0d before its ordering input", scenario, req.slot);
@@ -628,6 +638,7 @@ module tb_lsu_issue;
     end
 
     // next inputs, applied after the edge
+    for (int s = 0; s < LsuSlots; s++) killed_seen[s] = slot[s].killed;
     @(posedge clk);
     #0.1;
     cycle++;
@@ -829,6 +840,9 @@ module tb_lsu_issue;
     group_inst.delete();
     credit_due.delete();
     credits_out = 0;
+    killed_seen = '0;
+    offer_prev = 1'b0;
+    taken_prev = 1'b0;
     cycle = 0;
     stat_requests = 0;
     stat_coalesced = 0;
