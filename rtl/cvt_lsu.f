@@ -6,6 +6,8 @@ rtl/cvt_lsu_operand.sv
 rtl/cvt_lsu_agu.sv
 rtl/cvt_lsu_issue_group.sv
 rtl/cvt_lsu_issue_line.sv
+rtl/cvt_lsu_issue_replay.sv
+rtl/cvt_lsu_issue_complete.sv
 rtl/cvt_lsu_issue.sv
 rtl/cvt_lsu_store.sv
 rtl/cvt_lsu_load.sv

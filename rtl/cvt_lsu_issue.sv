@@ -68,9 +68,6 @@ module cvt_lsu_issue
     return pmp;
   endfunction
 
-  function automatic line_be_t bytes_of(logic [LineOffW-1:0] first, logic [LineOffW:0] count);
-    return line_be_t'(((65'd1 << count) - 65'd1) << first);
-  endfunction
 
   // The instruction fields that deep paths read are copied into local registers a cycle
   // after allocation, which keeps the queue's output wiring off those paths. The line walker
@@ -358,64 +355,31 @@ module cvt_lsu_issue
   assign build_ok   = i1_load_ok && !replay_q && !held_q;
 
   // replay: one field part at a time, in field order
-  // an instruction is read a few fields at a time
-  // verilator lint_off UNUSEDSIGNAL
-  instr_t                  replay_instr;
-  // verilator lint_on UNUSEDSIGNAL
   stage_t                  replay_part;
   logic     [MaxParts-1:0] replay_parts_next;
   line_be_t                replay_be_next;
   logic                    replay_left;
+  lsu_req_t                replay_req;
+  logic     [LineOffW-1:0] replay_first;
+  logic     [LineOffW-1:0] replay_last;
 
-  assign replay_instr = instr_q[replay_data_q.req.slot];
+  cvt_lsu_issue_replay u_replay (
+      .req_i  (replay_data_q.req),
+      .parts_i(replay_parts_q),
+      .be_i   (replay_be_q),
+      .eew_i  (instr_q[replay_data_q.req.slot].eew),
+      .req_o  (replay_req),
+      .first_o(replay_first),
+      .last_o (replay_last),
+      .parts_o(replay_parts_next),
+      .be_o   (replay_be_next)
+  );
 
   always_comb begin
-    logic [        LineOffW-1:0] first;
-    logic [          LineOffW:0] count;
-    logic [          LineOffW:0] room;
-    logic [                 2:0] skip;
-    logic [$clog2(MaxParts)-1:0] pick;
-
     replay_part       = replay_data_q;
-    replay_parts_next = replay_parts_q;
-    replay_be_next    = replay_be_q;
-    first             = '0;
-    count             = '0;
-    pick              = '0;
-    skip              = '0;
-
-    if (replay_data_q.req.kind == ReqElem) begin
-      for (int p = MaxParts - 1; p >= 0; p--) begin
-        if (replay_parts_q[p]) begin
-          pick = ($clog2(MaxParts))'(p);
-        end
-      end
-      replay_part.req.part = '0;
-      replay_part.req.part[0] = replay_data_q.req.part[pick];
-      first = replay_data_q.req.part[pick].off;
-      skip = replay_data_q.req.part[pick].skip;
-      replay_parts_next[pick] = 1'b0;
-    end else begin
-      for (int j = LineBytes - 1; j >= 0; j--) begin
-        if (replay_be_q[j]) begin
-          first = LineOffW'(j);
-        end
-      end
-      skip = (3'(replay_data_q.req.grp_off) + 3'(first)) & ((3'd1 << replay_instr.eew) - 3'd1);
-    end
-
-    room  = (LineOffW + 1)'(LineBytes) - (LineOffW + 1)'(first);
-    count = (LineOffW + 1)'(4'd1 << replay_instr.eew) - (LineOffW + 1)'(skip);
-    if (room < count) begin
-      count = room;
-    end
-    replay_part.req.be = bytes_of(first, count);
-    replay_part.first  = first;
-    replay_part.last   = first + LineOffW'(count - 1'b1);
-    if (replay_data_q.req.kind != ReqElem) begin
-      replay_be_next = replay_be_q & ~replay_part.req.be;
-      replay_part.req.be = replay_part.req.be & replay_be_q;
-    end
+    replay_part.req   = replay_req;
+    replay_part.first = replay_first;
+    replay_part.last  = replay_last;
   end
 
   // a replay ends a cycle after its last part, which keeps the part search off the control path
@@ -458,71 +422,28 @@ module cvt_lsu_issue
   end
 
   // request completion between stage 1 and stage 2
-  // an instruction is read a few fields at a time
-  // verilator lint_off UNUSEDSIGNAL
-  instr_t i1_instr;
-  // verilator lint_on UNUSEDSIGNAL
-  stage_t i2_next;
+  stage_t    i2_next;
+  lsu_req_t  i2_next_req;
+  elem_idx_t i2_next_k_last;
+  logic      i2_next_multi;
 
-  assign i1_instr = instr_q[i1_data_q.req.slot];
+  cvt_lsu_issue_complete u_complete (
+      .req_i   (i1_data_q.req),
+      .first_i (i1_data_q.first),
+      .last_i  (i1_data_q.last),
+      .nf_i    (instr_q[i1_data_q.req.slot].nf),
+      .eew_i   (instr_q[i1_data_q.req.slot].eew),
+      .emul_i  (instr_q[i1_data_q.req.slot].emul),
+      .req_o   (i2_next_req),
+      .k_last_o(i2_next_k_last),
+      .multi_o (i2_next_multi)
+  );
 
   always_comb begin
-    grp_off_t x_first;
-    grp_off_t x_last;
-    elem_idx_t k_first;
-    elem_idx_t seg_first;
-    elem_idx_t seg_last;
-    logic [2:0] skip;
-    logic [5:0] row_first;
-    logic [5:0] row_last;
-    logic [2:0] emul_mask;
-
-    i2_next   = i1_data_q;
-    emul_mask = (3'd1 << i1_instr.emul) - 3'd1;
-    x_first   = i1_data_q.req.grp_off + grp_off_t'(i1_data_q.first);
-    x_last    = i1_data_q.req.grp_off + grp_off_t'(i1_data_q.last);
-    k_first   = elem_idx_t'(x_first >>> i1_instr.eew);
-    skip      = 3'(x_first) & ((3'd1 << i1_instr.eew) - 3'd1);
-    seg_first = field_seg(k_first, i1_instr.nf);
-    seg_last  = field_seg(elem_idx_t'(x_last >>> i1_instr.eew), i1_instr.nf);
-    row_first = 6'((12'(seg_first) << i1_instr.eew) >> LineOffW);
-    row_last  = 6'((12'(seg_last) << i1_instr.eew) >> LineOffW);
-
-    if (i1_data_q.req.kind == ReqElem) begin
-      i2_next.req.first_k     = i1_data_q.req.part[0].k;
-      i2_next.req.first_part2 = i1_data_q.req.part[0].skip != '0;
-      i2_next.multi           = i1_data_q.req.part[1].valid;
-      i2_next.k_last          = i1_data_q.req.part[0].k;
-      i2_next.req.rows        = '0;
-      for (int p = 0; p < MaxParts; p++) begin
-        if (i1_data_q.req.part[p].valid) begin
-          i2_next.k_last = i1_data_q.req.part[p].k;
-          i2_next.req.rows[3'((3'(i1_data_q.req.part[p].field) << i1_instr.emul)
-                             + 3'((12'(i1_data_q.req.part[p].seg) << i1_instr.eew) >> LineOffW))]
-              = 1'b1;
-        end
-      end
-    end else begin
-      i2_next.req.first_k     = k_first;
-      i2_next.req.first_part2 = skip != '0;
-      i2_next.k_last          = elem_idx_t'(x_last >>> i1_instr.eew);
-      i2_next.multi           = i2_next.k_last != k_first;
-      i2_next.req.rows        = '0;
-      for (int r = 0; r < GroupRegs; r++) begin
-        if ((3'(r) >> i1_instr.emul) <= i1_instr.nf
-            && (6'(3'(r) & emul_mask) == row_first || 6'(3'(r) & emul_mask) == row_last)) begin
-          i2_next.req.rows[r] = 1'b1;
-        end
-      end
-      if (i1_data_q.req.kind == ReqSeg) begin
-        i2_next.req.part[0].valid = 1'b1;
-        i2_next.req.part[0].off = i1_data_q.first;
-        i2_next.req.part[0].skip = skip;
-        i2_next.req.part[0].seg = seg_first;
-        i2_next.req.part[0].field = 3'(k_first - seg_first * (elem_idx_t'(i1_instr.nf) + elem_idx_t'(1)));
-        i2_next.req.part[0].k = k_first;
-      end
-    end
+    i2_next        = i1_data_q;
+    i2_next.req    = i2_next_req;
+    i2_next.k_last = i2_next_k_last;
+    i2_next.multi  = i2_next_multi;
   end
 
   // rows closed by a request that leaves: every row below its first segment
