@@ -54,13 +54,13 @@ module cvt_lsu_issue_group
     line_t               line1;
     line_t               line2;
     elem_idx_t           seg;
-    logic [2:0]          field;
   } lane_t;
 
   typedef struct packed {
     tag_t              tag;
     logic              store;
     logic              coalesce;
+    logic [2:0]        nf;
     logic [1:0]        eew;
     count_t            count;
     logic              half;
@@ -94,8 +94,6 @@ module cvt_lsu_issue_group
       in_raw[j].line2    = result_i.lane[j].straddle ? result_i.lane[j].pa2[PaW-1:LineOffW] :
           {result_i.lane[j].pa[PaW-1:PgOffW], result_i.lane[j].pa[PgOffW-1:LineOffW] + 6'd1};
       in_raw[j].seg = field_seg(result_i.lane[j].idx, in_instr.nf);
-      in_raw[j].field    = 3'(result_i.lane[j].idx
-                              - in_raw[j].seg * (elem_idx_t'(in_instr.nf) + elem_idx_t'(1)));
     end
 
     in_running = '0;
@@ -109,6 +107,7 @@ module cvt_lsu_issue_group
     in_group.store    = in_instr.store;
     in_group.coalesce = (in_instr.form == FormIdxUnord) && (in_instr.nf == 3'd0);
     in_group.eew      = in_instr.eew;
+    in_group.nf       = in_instr.nf;
     in_group.count    = in_running;
     for (int m = 0; m < Lanes; m++) begin
       for (int j = m; j < Lanes; j++) begin
@@ -234,11 +233,12 @@ module cvt_lsu_issue_group
     elem_req_o.line  = head_q.half ? head_q.lane[0].line2 : head_q.lane[0].line1;
     for (int m = 0; m < Lanes; m++) begin
       elem_req_o.part[m].valid = chain[m];
-      elem_req_o.part[m].k     = head_q.lane[m].k;
-      elem_req_o.part[m].seg   = head_q.lane[m].seg;
-      elem_req_o.part[m].field = head_q.lane[m].field;
-      elem_req_o.part[m].off   = head_q.lane[m].off;
-      elem_req_o.part[m].skip  = '0;
+      elem_req_o.part[m].k = head_q.lane[m].k;
+      elem_req_o.part[m].seg = head_q.lane[m].seg;
+      elem_req_o.part[m].field = 3'(head_q.lane[m].k
+                                    - head_q.lane[m].seg * (elem_idx_t'(head_q.nf) + elem_idx_t'(1)));
+      elem_req_o.part[m].off = head_q.lane[m].off;
+      elem_req_o.part[m].skip = '0;
     end
     if (head_q.half) begin
       elem_req_o.part[0].off  = '0;
