@@ -100,6 +100,9 @@ module tb_lsu_issue;
   int                result_pct;
   int                split_pct;
   int                lid_max;
+  int                credit_max;
+  int                most_lids;
+  int                most_lines;
   logic              full_beats;
   int                first_req;
   int                first_result;
@@ -595,9 +598,16 @@ module tb_lsu_issue;
         end
         lid_due[req.lid]   = cycle + 1 + ($urandom % lid_max);
         lid_owner[req.lid] = inst_of[req.slot];
+        begin
+          int busy;
+          busy = 0;
+          foreach (lid_due[l]) if (lid_due[l] != 0) busy++;
+          if (busy > most_lids) most_lids = busy;
+        end
         if (req.kind == ReqSeg) begin
           credits_out++;
-          credit_due.push_back(cycle + 2 + ($urandom % 12));
+          if (credits_out > most_lines) most_lines = credits_out;
+          credit_due.push_back(cycle + 2 + ($urandom % credit_max));
           if (credits_out > int'(Cfg.rsp_lines)) begin
             $error("%s: %0d segment lines outstanding", scenario, credits_out);
             errors++;
@@ -795,6 +805,7 @@ module tb_lsu_issue;
     result_pct = 70;
     split_pct = 20;
     lid_max = 24;
+    credit_max = 12;
     full_beats = 1'b0;
   endtask
 
@@ -850,6 +861,8 @@ module tb_lsu_issue;
     stat_denies = 0;
     stat_faults = 0;
     stat_bytes = 0;
+    most_lids = 0;
+    most_lines = 0;
     first_req = -1;
     first_result = -1;
     last_req = 0;
@@ -1058,6 +1071,53 @@ module tb_lsu_issue;
     run("pmp deny on a second part");
   endtask
 
+  // slow memory: every identifier and every segment credit in use
+  task automatic exhaustion();
+    lsu_instr_t ins;
+    clear_scenario();
+    ready_pct = 100;
+    result_pct = 100;
+    lid_max = 120;
+    credit_max = 60;
+    add(unit_instr(1'b0, 3'd1, 2'd0, 2'd2, 256, 64'h0000_0000_0050_0000));
+    add(unit_instr(1'b0, 3'd3, 2'd2, 2'd1, 32, 64'h0000_0000_0051_0008));
+    ins = '0;
+    ins.form = FormStrided;
+    ins.eew = 2'd3;
+    ins.emul = 2'd3;
+    ins.evl = evl_t'(64);
+    ins.stride = 64'd192;
+    ins.base = 64'h0000_0000_0052_0000;
+    add(ins);
+    add(unit_instr(1'b1, 3'd0, 2'd3, 2'd3, 64, 64'h0000_0000_0055_0000));
+    run("identifiers and segment credits exhausted");
+    $display("most identifiers in use %0d, most segment lines %0d", most_lids, most_lines);
+    if (most_lids != int'(Cfg.load_ids) || most_lines != int'(Cfg.rsp_lines)) begin
+      $error("identifiers or segment credits not exhausted");
+      errors++;
+    end
+  endtask
+
+  // a kill while a denied request is being replayed
+  task automatic kill_in_replay();
+    lsu_instr_t ins;
+    clear_scenario();
+    ins = '0;
+    ins.form = FormIdxUnord;
+    ins.eew = 2'd2;
+    ins.emul = 2'd3;
+    ins.evl = evl_t'(64);
+    ins.base = 64'h0000_0000_0060_0000;
+    for (int n = 0; n < 4; n++) begin
+      add(ins);
+      for (int i = 0; i < 64; i++) t_index[count-1][i] = 64'((i / 8) * 64 + (7 - i % 8) * 8);
+      t_kill[count-1] = (n == 1) ? 14 + ($urandom % 8) : -1;
+    end
+    deny_lo = pa_of(64'h0000_0000_0060_0004);
+    deny_hi = pa_of(64'h0000_0000_0060_0008);
+    run("kill during replay");
+  endtask
+
   task automatic order_and_kill();
     clear_scenario();
     add(unit_instr(1'b0, 3'd0, 2'd0, 2'd3, 512, 64'h0000_0000_0013_0000));
@@ -1214,6 +1274,8 @@ module tb_lsu_issue;
     line_splits();
     pmp_denies();
     order_and_kill();
+    exhaustion();
+    kill_in_replay();
     random_mix(24);
     random_mix(24);
     throughput();
