@@ -4,6 +4,7 @@ rtl/cvt_lsu_databuf.sv
 rtl/cvt_lsu_queue.sv
 rtl/cvt_lsu_operand.sv
 rtl/cvt_lsu_agu.sv
+rtl/cvt_lsu_issue_ends.sv
 rtl/cvt_lsu_issue_group.sv
 rtl/cvt_lsu_issue_line.sv
 rtl/cvt_lsu_issue_replay.sv

@@ -106,7 +106,6 @@ module cvt_lsu_issue
   elem_idx_t [LsuSlots-1:0] denied_k_q;
   evl_t      [LsuSlots-1:0] limit;
   evl_t      [LsuSlots-1:0] limit_q;
-  evl_t                     walk_limit_q;
   tag_mask_t                killed;
 
   always_comb begin
@@ -227,7 +226,7 @@ module cvt_lsu_issue
       .lead_line2_i   (lead_line2),
       .ended_i        (walk_ended),
       .killed_i       (killed[walk_slot]),
-      .limit_i        (walk_limit_q),
+      .limit_i        (limit),
       .emit_ok_i      (walk_emit_ok),
       .active_o       (walk_active),
       .slot_o         (walk_slot),
@@ -355,13 +354,14 @@ module cvt_lsu_issue
   assign build_ok   = i1_load_ok && !replay_q && !held_q;
 
   // replay: one field part at a time, in field order
-  stage_t                  replay_part;
-  logic     [MaxParts-1:0] replay_parts_next;
-  line_be_t                replay_be_next;
-  logic                    replay_left;
-  lsu_req_t                replay_req;
-  logic     [LineOffW-1:0] replay_first;
-  logic     [LineOffW-1:0] replay_last;
+  stage_t                   replay_part;
+  logic     [ MaxParts-1:0] replay_parts_next;
+  line_be_t                 replay_be_next;
+  logic                     replay_left;
+  lsu_req_t                 replay_req;
+  logic     [ LineOffW-1:0] replay_first;
+  logic     [ LineOffW-1:0] replay_last;
+  logic     [PmpCountW-1:0] replay_count;
 
   cvt_lsu_issue_replay u_replay (
       .req_i  (replay_data_q.req),
@@ -371,6 +371,7 @@ module cvt_lsu_issue
       .req_o  (replay_req),
       .first_o(replay_first),
       .last_o (replay_last),
+      .count_o(replay_count),
       .parts_o(replay_parts_next),
       .be_o   (replay_be_next)
   );
@@ -399,6 +400,8 @@ module cvt_lsu_issue
   assign elem_take     = build_slot_ok && !walk_active && head_valid && !head_line
                        && !killed[head_slot] && elem_valid;
 
+  pmp_req_t i1_pmp_next;
+
   always_comb begin
     i1_load = 1'b0;
     i1_next = '0;
@@ -418,6 +421,12 @@ module cvt_lsu_issue
       i1_next.req   = elem_req;
       i1_next.first = elem_first;
       i1_next.last  = elem_last;
+    end
+
+    // a replay part knows its byte count, which keeps two adders off its check
+    i1_pmp_next = pmp_of(i1_next.req.line, i1_next.first, i1_next.last, i1_next.req.store);
+    if (replay_take) begin
+      i1_pmp_next.count = replay_count;
     end
   end
 
@@ -507,7 +516,6 @@ module cvt_lsu_issue
     if (!rst_ni) begin
       running_q         <= 1'b0;
       limit_q           <= '1;
-      walk_limit_q      <= '1;
       record_q          <= 1'b0;
       record_data_q     <= '0;
       rec_valid_q       <= 1'b0;
@@ -539,8 +547,7 @@ module cvt_lsu_issue
       iss_fault_q       <= '0;
     end else begin
       running_q <= 1'b1;
-      limit_q <= limit;
-      walk_limit_q <= limit[walk_start?head_slot : walk_slot];
+      limit_q   <= limit;
 
       // records
       if (fault_valid_i && fault_ready_o) begin
@@ -573,7 +580,7 @@ module cvt_lsu_issue
       if (i1_load) begin
         i1_q      <= 1'b1;
         i1_data_q <= i1_next;
-        pmp_q     <= pmp_of(i1_next.req.line, i1_next.first, i1_next.last, i1_next.req.store);
+        pmp_q     <= i1_pmp_next;
       end else if (i1_to_i2 || i1_to_held) begin
         i1_q <= 1'b0;
       end

@@ -256,20 +256,13 @@ module cvt_lsu_issue_group
         elem_req_o.be = elem_req_o.be | part_bytes[m];
       end
     end
-
-    elem_first_o = '0;
-    elem_last_o  = '0;
-    for (int j = LineBytes - 1; j >= 0; j--) begin
-      if (elem_req_o.be[j]) begin
-        elem_first_o = LineOffW'(j);
-      end
-    end
-    for (int j = 0; j < LineBytes; j++) begin
-      if (elem_req_o.be[j]) begin
-        elem_last_o = LineOffW'(j);
-      end
-    end
   end
+
+  cvt_lsu_issue_ends u_ends (
+      .be_i   (elem_req_o.be),
+      .first_o(elem_first_o),
+      .last_o (elem_last_o)
+  );
 
   // group advance
   group_t head_shifted;

@@ -26,7 +26,7 @@ module cvt_lsu_issue_line
 
     input logic ended_i,
     input logic killed_i,
-    input evl_t limit_i,
+    input evl_t [LsuSlots-1:0] limit_i,
     input logic emit_ok_i,
 
     output logic                    active_o,
@@ -92,6 +92,25 @@ module cvt_lsu_issue_line
 
   localparam step_table_t StepSegs = step_table(1'b0);
   localparam step_table_t StepSkew = step_table(1'b1);
+
+  // each byte of a segment takes the mask bit of its segment
+  function automatic logic [ExpW-1:0] expand(logic [WinW-1:0] window, logic [2:0] nf,
+                                             logic [1:0] eew);
+    expand = '0;
+    for (int n = 0; n < 8; n++) begin
+      for (int e = 0; e < 4; e++) begin
+        if (nf == 3'(n) && eew == 2'(e)) begin
+          for (int t = 0; t < WinW; t++) begin
+            for (int b = 0; b < ((n + 1) << e); b++) begin
+              if (t * ((n + 1) << e) + b < ExpW) begin
+                expand[t*((n+1)<<e)+b] = window[t];
+              end
+            end
+          end
+        end
+      end
+    end
+  endfunction
 
   // setup pipeline at allocation
   logic                  setup1_valid_q;
@@ -220,7 +239,6 @@ module cvt_lsu_issue_line
   skew_t                       skew_q;
   elem_idx_t                   seg_after_q;
   skew_t                       skew_after_q;
-  span_t                       lo_q;
   span_t                       hi_q;
   seg_bytes_t                  seg_bytes_q;
   seg_bytes_t                  step_segs_q;
@@ -234,61 +252,38 @@ module cvt_lsu_issue_line
   logic        [          2:0] nf_q;
   logic        [          1:0] eew_q;
   logic                        misaligned_q;
-  logic        [     WinW-1:0] window_q;
+  logic        [     ExpW-1:0] expanded_q;
 
   // byte enables of the current line
-  logic        [     WinW-1:0] window;
-  logic        [     ExpW-1:0] expanded;
   logic        [ExpW+WinW-1:0] padded;
   logic        [LineBytes-1:0] be_mask;
   logic        [    SkewW-1:0] shift;
   logic        [LineBytes-1:0] be_range;
   logic        [LineBytes-1:0] be;
-  span_t                       limit_bytes;
-  span_t                       hi_bytes;
-  logic signed [      SpanW:0] lo_rel;
-  logic signed [      SpanW:0] hi_rel;
+  logic signed [      SpanW:0] lo_rel_q;
+  logic signed [      SpanW:0] hi_rel_q;
   logic                        page_sel;
   logic                        straddle_wait;
   logic                        beyond;
   logic                        last_line;
 
-  assign window = window_q;
-
-  // each byte of a segment takes the mask bit of its segment
   always_comb begin
-    expanded = '0;
-    for (int nf = 0; nf < 8; nf++) begin
-      for (int eew = 0; eew < 4; eew++) begin
-        if (nf_q == 3'(nf) && eew_q == 2'(eew)) begin
-          for (int t = 0; t < WinW; t++) begin
-            for (int b = 0; b < ((nf + 1) << eew); b++) begin
-              if (t * ((nf + 1) << eew) + b < ExpW) begin
-                expanded[t*((nf+1)<<eew)+b] = window[t];
-              end
-            end
-          end
-        end
-      end
-    end
-    padded  = {expanded, {WinW{1'b0}}};
+    padded  = {expanded_q, {WinW{1'b0}}};
     shift   = SkewW'(skew_q + skew_t'(WinW));
     be_mask = LineBytes'(padded >> shift);
   end
 
+  // the bounds of the line, relative to its first byte, are registered a cycle ahead; the
+  // fault limit in them is a cycle old, and the second issue stage checks the current one
   always_comb begin
-    limit_bytes = span_t'(limit_i) << eew_q;
-    hi_bytes    = (limit_bytes < hi_q) ? limit_bytes : hi_q;
-    lo_rel      = $signed({1'b0, lo_q}) - (SpanW + 1)'(x0_q);
-    hi_rel      = $signed({1'b0, hi_bytes}) - (SpanW + 1)'(x0_q);
     for (int j = 0; j < LineBytes; j++) begin
-      be_range[j] = (lo_rel <= $signed((SpanW + 1)'(j))) && (hi_rel > $signed((SpanW + 1)'(j)));
+      be_range[j] = (lo_rel_q <= $signed((SpanW + 1)'(j))) && (hi_rel_q > $signed((SpanW + 1)'(j)));
     end
     be = be_mask & be_range;
   end
 
   assign page_sel = ln_q[LnW-1];
-  assign beyond = !active_q || (ln_q > end_ln_q) || (hi_rel <= 0);
+  assign beyond = !active_q || (ln_q > end_ln_q) || (hi_rel_q <= 0);
   assign last_line = (ln_q >= end_ln_q);
 
   // the last line of the first page holds the first part of a field that straddles into the
@@ -313,20 +308,11 @@ module cvt_lsu_issue_line
   assign slot_o       = slot_q;
 
   // first and last enabled byte
-  always_comb begin
-    emit_first_o = '0;
-    emit_last_o  = '0;
-    for (int j = LineBytes - 1; j >= 0; j--) begin
-      if (be[j]) begin
-        emit_first_o = LineOffW'(j);
-      end
-    end
-    for (int j = 0; j < LineBytes; j++) begin
-      if (be[j]) begin
-        emit_last_o = LineOffW'(j);
-      end
-    end
-  end
+  cvt_lsu_issue_ends u_ends (
+      .be_i   (be),
+      .first_o(emit_first_o),
+      .last_o (emit_last_o)
+  );
 
   always_comb begin
     emit_req_o         = '0;
@@ -360,13 +346,45 @@ module cvt_lsu_issue_line
     end
   end
 
-  // mask window of the next line, ready before the line's byte enables are built
+  // bounds of the line after this one
+  span_t                 limit_now;
+  span_t                 limit_start;
+  span_t                 hi_start;
+  logic signed [SpanW:0] hi_rel_now;
+  logic signed [SpanW:0] hi_rel_start;
+  logic signed [SpanW:0] lo_rel_start;
+  logic signed [SpanW:0] lo_rel_next;
+  logic signed [SpanW:0] hi_rel_next;
+
+  always_comb begin
+    limit_now = span_t'(limit_i[slot_q]) << eew_q;
+    hi_rel_now = $signed({1'b0, (limit_now < hi_q) ? limit_now : hi_q}) - (SpanW + 1)'(x0_q);
+    hi_start = start_setup.empty ? '0 : start_setup.hi;
+    limit_start = span_t'(limit_i[lead_slot_i]) << lead_instr.eew;
+    hi_rel_start = $signed({1'b0, (limit_start < hi_start) ? limit_start : hi_start}) -
+        (SpanW + 1)'(start_setup.x0);
+    lo_rel_start = $signed({1'b0, start_setup.lo}) - (SpanW + 1)'(start_setup.x0);
+    if (start_i) begin
+      lo_rel_next = lo_rel_start;
+      hi_rel_next = hi_rel_start;
+    end else if (step) begin
+      lo_rel_next = lo_rel_q - (SpanW + 1)'(LineBytes);
+      hi_rel_next = hi_rel_now - (SpanW + 1)'(LineBytes);
+    end else begin
+      lo_rel_next = lo_rel_q;
+      hi_rel_next = hi_rel_now;
+    end
+  end
+
+  // mask bytes of the next line, ready before the line's byte enables are built
   elem_idx_t            seg_next;
   skew_t                skew_next;
-  logic      [WinW-1:0] window_next;
+  logic      [ExpW-1:0] expanded_next;
   logic      [WinW-1:0] window_step;
   logic      [WinW-1:0] window_start;
-  logic      [WinW-1:0] start_window_q;
+  logic      [ExpW-1:0] expanded_step;
+  logic      [ExpW-1:0] expanded_start;
+  logic      [ExpW-1:0] start_expanded_q;
   logic                 start_window_valid_q;
   tag_t                 start_window_slot_q;
 
@@ -389,13 +407,16 @@ module cvt_lsu_issue_line
     if (lead_instr.masked) begin
       window_start = WinW'(mask_i[lead_slot_i] >> start_setup.seg0);
     end
-    // a start behind a finishing instruction takes the window prepared in the cycle before
+    expanded_step  = expand(window_step, nf_q, eew_q);
+    expanded_start = expand(window_start, lead_instr.nf, lead_instr.eew);
+
+    // a start behind a finishing instruction takes the bytes prepared in the cycle before
     if (!start_i) begin
-      window_next = window_step;
+      expanded_next = expanded_step;
     end else if (active_q) begin
-      window_next = start_window_q;
+      expanded_next = start_expanded_q;
     end else begin
-      window_next = window_start;
+      expanded_next = expanded_start;
     end
   end
 
@@ -409,10 +430,10 @@ module cvt_lsu_issue_line
       eew_q                <= '0;
       masked_q             <= 1'b0;
       misaligned_q         <= 1'b0;
-      window_q             <= '0;
+      expanded_q           <= '0;
       start_window_valid_q <= 1'b0;
       start_window_slot_q  <= '0;
-      start_window_q       <= '0;
+      start_expanded_q     <= '0;
       slot_q               <= '0;
       ln_q                 <= '0;
       end_ln_q             <= '0;
@@ -420,7 +441,6 @@ module cvt_lsu_issue_line
       skew_q               <= '0;
       seg_after_q          <= '0;
       skew_after_q         <= '0;
-      lo_q                 <= '0;
       hi_q                 <= '0;
       seg_bytes_q          <= '0;
       step_segs_q          <= '0;
@@ -435,11 +455,13 @@ module cvt_lsu_issue_line
 
       // next line
       if (step || start_i) begin
-        window_q <= window_next;
+        expanded_q <= expanded_next;
       end
+      lo_rel_q             <= lo_rel_next;
+      hi_rel_q             <= hi_rel_next;
       start_window_valid_q <= head_valid_i;
       start_window_slot_q  <= lead_slot_i;
-      start_window_q       <= window_start;
+      start_expanded_q     <= expanded_start;
       if (step) begin
         ln_q         <= ln_q + ln_t'(1);
         x0_q         <= x0_q + off_t'(LineBytes);
@@ -462,7 +484,6 @@ module cvt_lsu_issue_line
         skew_q       <= start_setup.skew0;
         seg_after_q  <= start_setup.seg1;
         skew_after_q <= start_setup.skew1;
-        lo_q         <= start_setup.lo;
         hi_q         <= start_setup.empty ? '0 : start_setup.hi;
         seg_bytes_q  <= start_setup.seg_bytes;
         step_segs_q  <= start_setup.step_segs;

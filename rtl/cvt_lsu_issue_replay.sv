@@ -2,15 +2,16 @@ module cvt_lsu_issue_replay
   import cvt_pkg::*;
   import cvt_lsu_pkg::*;
 (
-    input  lsu_req_t                req_i,
-    input  logic     [MaxParts-1:0] parts_i,
-    input  line_be_t                be_i,
-    input  logic     [         1:0] eew_i,
-    output lsu_req_t                req_o,
-    output logic     [LineOffW-1:0] first_o,
-    output logic     [LineOffW-1:0] last_o,
-    output logic     [MaxParts-1:0] parts_o,
-    output line_be_t                be_o
+    input  lsu_req_t                 req_i,
+    input  logic     [ MaxParts-1:0] parts_i,
+    input  line_be_t                 be_i,
+    input  logic     [          1:0] eew_i,
+    output lsu_req_t                 req_o,
+    output logic     [ LineOffW-1:0] first_o,
+    output logic     [ LineOffW-1:0] last_o,
+    output logic     [PmpCountW-1:0] count_o,
+    output logic     [ MaxParts-1:0] parts_o,
+    output line_be_t                 be_o
 );
 
   localparam int unsigned PickW = $clog2(MaxParts);
@@ -22,6 +23,17 @@ module cvt_lsu_issue_replay
   logic      [   PickW-1:0] pick;
   line_be_t                 bytes;
   lsu_part_t [MaxParts-1:0] part;
+
+  logic      [LineOffW-1:0] be_first;
+
+  // a replay needs the lowest byte only
+  // verilator lint_off PINCONNECTEMPTY
+  cvt_lsu_issue_ends u_ends (
+      .be_i   (be_i),
+      .first_o(be_first),
+      .last_o ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // next part: the lowest listed part of an element request, or the field part at the
   // lowest byte still to go of a line request
@@ -43,12 +55,8 @@ module cvt_lsu_issue_replay
       skip          = req_i.part[pick].skip;
       parts_o[pick] = 1'b0;
     end else begin
-      for (int j = LineBytes - 1; j >= 0; j--) begin
-        if (be_i[j]) begin
-          first = LineOffW'(j);
-        end
-      end
-      skip = (3'(req_i.grp_off) + 3'(first)) & ((3'd1 << eew_i) - 3'd1);
+      first = be_first;
+      skip  = (3'(req_i.grp_off) + 3'(first)) & ((3'd1 << eew_i) - 3'd1);
     end
   end
 
@@ -62,6 +70,7 @@ module cvt_lsu_issue_replay
     bytes      = line_be_t'(((65'd1 << count) - 65'd1) << first);
     first_o    = first;
     last_o     = first + LineOffW'(count - 1'b1);
+    count_o    = PmpCountW'(count);
     be_o       = be_i;
     req_o      = req_i;
     req_o.part = part;

@@ -1,5 +1,6 @@
 rtl/cvt_pkg.sv
 rtl/cvt_lsu_pkg.sv
+rtl/cvt_lsu_issue_ends.sv
 rtl/cvt_lsu_issue_group.sv
 rtl/cvt_lsu_issue_line.sv
 rtl/cvt_lsu_issue_replay.sv
