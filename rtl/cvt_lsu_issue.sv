@@ -69,7 +69,7 @@ module cvt_lsu_issue
   endfunction
 
 
-  // The instruction fields that deep paths read are copied into local registers a cycle
+  // the instruction fields that deep paths read are copied into local registers a cycle
   // after allocation, which keeps the queue's output wiring off those paths. The line walker
   // sees the allocation a cycle late for the same reason.
   instr_t [LsuSlots-1:0] instr_q;
@@ -455,7 +455,7 @@ module cvt_lsu_issue
     i2_next.multi  = i2_next_multi;
   end
 
-  // rows closed by a request that leaves: every row below its first segment
+  // rows below the first segment of a request that leaves
   // an instruction is read a few fields at a time
   // verilator lint_off UNUSEDSIGNAL
   instr_t out_instr;

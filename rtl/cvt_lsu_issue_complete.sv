@@ -66,7 +66,7 @@ module cvt_lsu_issue_complete
         end
       end
 
-      // a segment line names its first enabled field; the consumers step on from it
+      // first enabled field of a segment line
       if (req_i.kind == ReqSeg) begin
         req_o.part[0].valid = 1'b1;
         req_o.part[0].off   = first_i;

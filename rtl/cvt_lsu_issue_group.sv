@@ -117,8 +117,8 @@ module cvt_lsu_issue_group
       end
     end
 
-    // neighbouring parts in one line; the segment rule is applied when the request is built,
-    // which keeps the segment multiply off the line compares
+    // neighbouring parts in one line. The segment rule is applied when the request is built,
+    // which keeps the segment multiply off the line compares.
     for (int m = 0; m + 1 < Lanes; m++) begin
       in_group.link1[m] = !in_group.lane[m].split
                         && (in_group.lane[m].line1 == in_group.lane[m+1].line1);

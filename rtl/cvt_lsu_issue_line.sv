@@ -273,8 +273,8 @@ module cvt_lsu_issue_line
     be_mask = LineBytes'(padded >> shift);
   end
 
-  // the bounds of the line, relative to its first byte, are registered a cycle ahead; the
-  // fault limit in them is a cycle old, and the second issue stage checks the current one
+  // the bounds of the line, relative to its first byte, are registered a cycle ahead. The
+  // fault limit in them is a cycle old, and the second issue stage checks the current one.
   always_comb begin
     for (int j = 0; j < LineBytes; j++) begin
       be_range[j] = (lo_rel_q <= $signed((SpanW + 1)'(j))) && (hi_rel_q > $signed((SpanW + 1)'(j)));
@@ -286,8 +286,8 @@ module cvt_lsu_issue_line
   assign beyond = !active_q || (ln_q > end_ln_q) || (hi_rel_q <= 0);
   assign last_line = (ln_q >= end_ln_q);
 
-  // the last line of the first page holds the first part of a field that straddles into the
-  // second one; it waits for that field's leader, or for the end of the instruction
+  // the last line of the first page may hold the first part of a field that straddles into
+  // the second page. It waits for that field's leader, or for the end of the instruction.
   assign straddle_wait = (ln_q == {1'b0, {(LnW - 1) {1'b1}}}) && be[LineBytes-1] && misaligned_q
                        && !page1_seen_q && !ended_i;
 
@@ -492,7 +492,7 @@ module cvt_lsu_issue_line
         page1_seen_q <= 1'b0;
       end
 
-      // a squashed leader only marks its pages as seen; the fault limit comes from the caller
+      // a squashed leader only marks its pages as seen, and its fault limit comes from the caller
       if (lead_i) begin
         for (int l = 0; l < 2; l++) begin
           if (lead_valid_i[l]) begin
