@@ -630,7 +630,7 @@ module cvt_lsu_issue
 
       // identifiers and credits
       lid_free_q <= (lid_free_q & ~((i2_send && !i2_data_q.req.store) ?
-                                    (MaxLids'(1) << lid_pick) : '0)) | lid_free_i;
+                                    ({{(MaxLids - 1){1'b0}}, 1'b1} << lid_pick) : '0)) | lid_free_i;
       credit_q <= credit_q - SegCreditW'(i2_send && need_credit) + SegCreditW'(seg_credit_ret_i);
 
       // faults found here

@@ -23,6 +23,7 @@ module cvt_lsu_issue_complete
   logic [5:0] row_first;
   logic [5:0] row_last;
   logic [2:0] emul_mask;
+  reg_idx_t row;
 
   // first and last field of a line request
   always_comb begin
@@ -40,6 +41,7 @@ module cvt_lsu_issue_complete
 
   always_comb begin
     req_o = req_i;
+    row   = '0;
     if (req_i.kind == ReqElem) begin
       req_o.first_k     = req_i.part[0].k;
       req_o.first_part2 = req_i.part[0].skip != '0;
@@ -49,8 +51,8 @@ module cvt_lsu_issue_complete
       for (int p = 0; p < MaxParts; p++) begin
         if (req_i.part[p].valid) begin
           k_last_o = req_i.part[p].k;
-          req_o.rows[3'((3'(req_i.part[p].field) << emul_i)
-                        + 3'((12'(req_i.part[p].seg) << eew_i) >> LineOffW))] = 1'b1;
+          row = (req_i.part[p].field << emul_i) + 3'((12'(req_i.part[p].seg) << eew_i) >> LineOffW);
+          req_o.rows[row] = 1'b1;
         end
       end
     end else begin

@@ -70,7 +70,7 @@ module cvt_lsu_issue_replay
     bytes      = line_be_t'(((65'd1 << count) - 65'd1) << first);
     first_o    = first;
     last_o     = first + LineOffW'(count - 1'b1);
-    count_o    = PmpCountW'(count);
+    count_o    = count;
     be_o       = be_i;
     req_o      = req_i;
     req_o.part = part;
