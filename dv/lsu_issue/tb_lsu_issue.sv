@@ -86,22 +86,26 @@ module tb_lsu_issue;
   int                errors;
   string             scenario;
   int                count;
-  lsu_instr_t        t_instr     [MaxInstr];
-  vreg_t             t_mask      [MaxInstr];
-  logic       [63:0] t_index     [MaxInstr]          [512];
-  int                t_kill      [MaxInstr];
-  int                t_inject_k  [MaxInstr];
-  int                t_inject_at [MaxInstr];
-  int                t_ord       [MaxInstr];
-  int                fault_page  [logic      [51:0]];
+  lsu_instr_t        t_instr      [MaxInstr];
+  vreg_t             t_mask       [MaxInstr];
+  logic       [63:0] t_index      [MaxInstr]          [512];
+  int                t_kill       [MaxInstr];
+  int                t_inject_k   [MaxInstr];
+  int                t_inject_at  [MaxInstr];
+  int                t_ord        [MaxInstr];
+  int                fault_page   [logic      [51:0]];
   logic       [55:0] deny_lo;
   logic       [55:0] deny_hi;
   int                ready_pct;
   int                result_pct;
   int                split_pct;
   int                lid_max;
+  int                credit_max;
+  int                most_lids;
+  int                most_lines;
   logic              full_beats;
   int                first_req;
+  int                first_result;
   int                last_req;
   int                stat_bytes;
   int                stat_fields;
@@ -559,10 +563,20 @@ module tb_lsu_issue;
   endtask
 
   // one cycle of every driver, sampled before the edge
-  int ord_seen[LsuSlots];
+  int        ord_seen    [LsuSlots];
+
+  tag_mask_t killed_seen;
+  logic      offer_prev;
+  logic      taken_prev;
 
   task automatic drive_cycle();
     // checks at the edge
+    if (req_valid && (!offer_prev || taken_prev) && killed_seen[req.slot]) begin
+      $error("%s: new request of slot %0d offered after its kill was visible", scenario, req.slot);
+      errors++;
+    end
+    offer_prev = req_valid;
+    taken_prev = req_valid && req_ready;
     if (req_valid && req_ready) begin
       if (ord_seen[req.slot] == 0) begin
         $error("%s: request of slot %0d before its ordering input", scenario, req.slot);
@@ -584,9 +598,16 @@ module tb_lsu_issue;
         end
         lid_due[req.lid]   = cycle + 1 + ($urandom % lid_max);
         lid_owner[req.lid] = inst_of[req.slot];
+        begin
+          int busy;
+          busy = 0;
+          foreach (lid_due[l]) if (lid_due[l] != 0) busy++;
+          if (busy > most_lids) most_lids = busy;
+        end
         if (req.kind == ReqSeg) begin
           credits_out++;
-          credit_due.push_back(cycle + 2 + ($urandom % 12));
+          if (credits_out > most_lines) most_lines = credits_out;
+          credit_due.push_back(cycle + 2 + ($urandom % credit_max));
           if (credits_out > int'(Cfg.rsp_lines)) begin
             $error("%s: %0d segment lines outstanding", scenario, credits_out);
             errors++;
@@ -627,6 +648,7 @@ module tb_lsu_issue;
     end
 
     // next inputs, applied after the edge
+    for (int s = 0; s < LsuSlots; s++) killed_seen[s] = slot[s].killed;
     @(posedge clk);
     #0.1;
     cycle++;
@@ -698,7 +720,7 @@ module tb_lsu_issue;
     end
 
     // translation: groups of each allocated instruction in order
-    if (next_plan < next_alloc && cycle >= alloc_time[next_plan] + 3) begin
+    if (next_plan < next_alloc && cycle >= alloc_time[next_plan] + 6) begin
       make_groups(next_plan);
       planned[next_plan] = 1'b1;
       next_plan++;
@@ -737,6 +759,7 @@ module tb_lsu_issue;
       fault_valid  <= 1'b0;
     end else begin
       if (result_valid && result_ready) begin
+        if (first_result < 0) first_result = cycle;
         groups_sent[group_inst[0]]++;
         void'(groups.pop_front());
         void'(group_inst.pop_front());
@@ -782,6 +805,7 @@ module tb_lsu_issue;
     result_pct = 70;
     split_pct = 20;
     lid_max = 24;
+    credit_max = 12;
     full_beats = 1'b0;
   endtask
 
@@ -827,6 +851,9 @@ module tb_lsu_issue;
     group_inst.delete();
     credit_due.delete();
     credits_out = 0;
+    killed_seen = '0;
+    offer_prev = 1'b0;
+    taken_prev = 1'b0;
     cycle = 0;
     stat_requests = 0;
     stat_coalesced = 0;
@@ -834,7 +861,10 @@ module tb_lsu_issue;
     stat_denies = 0;
     stat_faults = 0;
     stat_bytes = 0;
+    most_lids = 0;
+    most_lines = 0;
     first_req = -1;
+    first_result = -1;
     last_req = 0;
     next_alloc = 0;
     next_plan = 0;
@@ -1041,6 +1071,53 @@ module tb_lsu_issue;
     run("pmp deny on a second part");
   endtask
 
+  // slow memory: every identifier and every segment credit in use
+  task automatic exhaustion();
+    lsu_instr_t ins;
+    clear_scenario();
+    ready_pct = 100;
+    result_pct = 100;
+    lid_max = 120;
+    credit_max = 60;
+    add(unit_instr(1'b0, 3'd1, 2'd0, 2'd2, 256, 64'h0000_0000_0050_0000));
+    add(unit_instr(1'b0, 3'd3, 2'd2, 2'd1, 32, 64'h0000_0000_0051_0008));
+    ins = '0;
+    ins.form = FormStrided;
+    ins.eew = 2'd3;
+    ins.emul = 2'd3;
+    ins.evl = evl_t'(64);
+    ins.stride = 64'd192;
+    ins.base = 64'h0000_0000_0052_0000;
+    add(ins);
+    add(unit_instr(1'b1, 3'd0, 2'd3, 2'd3, 64, 64'h0000_0000_0055_0000));
+    run("identifiers and segment credits exhausted");
+    $display("most identifiers in use %0d, most segment lines %0d", most_lids, most_lines);
+    if (most_lids != int'(Cfg.load_ids) || most_lines != int'(Cfg.rsp_lines)) begin
+      $error("identifiers or segment credits not exhausted");
+      errors++;
+    end
+  endtask
+
+  // a kill while a denied request is being replayed
+  task automatic kill_in_replay();
+    lsu_instr_t ins;
+    clear_scenario();
+    ins = '0;
+    ins.form = FormIdxUnord;
+    ins.eew = 2'd2;
+    ins.emul = 2'd3;
+    ins.evl = evl_t'(64);
+    ins.base = 64'h0000_0000_0060_0000;
+    for (int n = 0; n < 4; n++) begin
+      add(ins);
+      for (int i = 0; i < 64; i++) t_index[count-1][i] = 64'((i / 8) * 64 + (7 - i % 8) * 8);
+      t_kill[count-1] = (n == 1) ? 14 + ($urandom % 8) : -1;
+    end
+    deny_lo = pa_of(64'h0000_0000_0060_0004);
+    deny_hi = pa_of(64'h0000_0000_0060_0008);
+    run("kill during replay");
+  endtask
+
   task automatic order_and_kill();
     clear_scenario();
     add(unit_instr(1'b0, 3'd0, 2'd0, 2'd3, 512, 64'h0000_0000_0013_0000));
@@ -1128,6 +1205,12 @@ module tb_lsu_issue;
       add(unit_instr(1'b0, 3'd0, 2'd3, 2'd3, 64, 64'h0000_0000_0020_0000 + 64'(n * 512)));
     end
     run("line throughput, aligned");
+    $display("first line request offered %0d cycles after the first result group was taken",
+             first_req - first_result - 1);
+    if (first_req - first_result - 1 > 4) begin
+      $error("issue latency above 4 cycles");
+      errors++;
+    end
     rate = real'(stat_bytes) / real'(last_req - first_req + 1);
     $display("line path: %0.1f bytes a cycle", rate);
     if (rate < 56.0) begin
@@ -1191,6 +1274,8 @@ module tb_lsu_issue;
     line_splits();
     pmp_denies();
     order_and_kill();
+    exhaustion();
+    kill_in_replay();
     random_mix(24);
     random_mix(24);
     throughput();
