@@ -44,11 +44,26 @@ COV_TOP_minimal := 0 0 0
 COV_TOP_OPTION_BINS := $(foreach b,nosv48 nonapot minimal,$(COV_DIR)/top_$(b)/cvt_tb)
 cov_top_param = $(word $(2),$(COV_TOP_$(1)))
 
+# load-store unit: the block testbench as dv/lsu_tb/Makefile builds it, and its unit testbenches
+COV_LSU_RTL := $(shell cat rtl/cvt_lsu.f) rtl/cvt_lsu.f
+COV_LSU_SV := dv/lsu_tb/lsu_tb_top.sv dv/coverage/lsu_cov_dump.sv
+COV_LSU_CPP := $(wildcard dv/lsu_tb/*.cpp) dv/lsu_model/lsu_model.cpp dv/coverage/cvt_cov_dump.cpp
+COV_LSU_DEPS := $(COV_LSU_RTL) $(COV_LSU_SV) $(COV_LSU_CPP) $(wildcard dv/lsu_tb/*.h) dv/lsu_model/lsu_model.h
+COV_LSU_FLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
+  --x-assign unique --x-initial unique --top-module lsu_tb_top -j $(COV_JOBS) \
+  -CFLAGS "$(COV_CXX_OPT) -std=c++17 -I$(CURDIR)/dv/lsu_model -I$(CURDIR)/dv/lsu_tb" $(COV_FLAGS)
+
+COV_LSU_UNITS := agu load queue issue store operand
+COV_LSU_UNIT_BINS := $(foreach u,$(COV_LSU_UNITS),$(COV_DIR)/lsu_$(u)/Vtb_lsu_$(u))
+COV_LSU_UNIT_LIST_operand := dv/lsu_store/tb_operand.f
+cov_lsu_unit_list = $(or $(COV_LSU_UNIT_LIST_$(1)),dv/lsu_$(1)/tb.f)
+
 COV_BINS := $(COV_DIR)/top_ad/cvt_tb $(COV_DIR)/top_noad/cvt_tb_noad $(COV_TOP_OPTION_BINS) \
   $(COV_DIR)/fault_default/Vtb_fault_unit $(COV_DIR)/fault_hwad0/Vtb_fault_unit \
   $(COV_DIR)/trk_default/Vtb_miss_tracker $(COV_DIR)/trk_hwad0/Vtb_miss_tracker \
   $(COV_DIR)/stlb_default/Vtb_stlb \
-  $(foreach b,default no_sv48 no_napot no_hw_ad,$(COV_DIR)/walker_$(b)/Vcvt_page_walker_tb)
+  $(foreach b,default no_sv48 no_napot no_hw_ad,$(COV_DIR)/walker_$(b)/Vcvt_page_walker_tb) \
+  $(COV_DIR)/lsu_tb/lsu_tb $(COV_LSU_UNIT_BINS)
 
 .PHONY: coverage coverage-build
 
@@ -109,4 +124,17 @@ $(COV_DIR)/walker_%/Vcvt_page_walker_tb: $(COV_WALKER_SRC) dv/page_walker/tb_pag
 	  -GNapot=$(call cov_walker_param,$*,2) -GHwAd=$(call cov_walker_param,$*,3) \
 	  -CFLAGS "-DTB_SV48=$(call cov_walker_param,$*,1) -DTB_NAPOT=$(call cov_walker_param,$*,2) -DTB_HW_AD=$(call cov_walker_param,$*,3)" \
 	  $(COV_WALKER_SRC) dv/page_walker/tb_page_walker.cpp > $(@D)/build.log 2>&1 \
+	  || { tail -n 30 $(@D)/build.log; exit 1; }
+
+$(COV_DIR)/lsu_tb/lsu_tb: $(COV_LSU_DEPS)
+	@mkdir -p $(@D)
+	@echo "coverage build lsu_tb"
+	@$(VERILATOR) $(COV_LSU_FLAGS) --Mdir $(@D)/obj -f rtl/cvt_lsu.f $(COV_LSU_SV) $(COV_LSU_CPP) \
+	  -o $(CURDIR)/$@ > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+
+$(COV_LSU_UNIT_BINS): $(COV_LSU_RTL) $(wildcard dv/lsu_*/tb*.sv dv/lsu_*/tb*.f)
+	@mkdir -p $(@D)
+	@echo "coverage build $(notdir $(@D))"
+	@$(VERILATOR) $(COV_UNIT_FLAGS) --top-module $(patsubst V%,%,$(@F)) --Mdir $(@D) \
+	  -f $(call cov_lsu_unit_list,$(patsubst lsu_%,%,$(notdir $(@D)))) > $(@D)/build.log 2>&1 \
 	  || { tail -n 30 $(@D)/build.log; exit 1; }

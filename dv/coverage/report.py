@@ -8,6 +8,11 @@ import sys
 
 LOG_UNITS = {"fault": "fault_unit", "trk": "miss_tracker", "walker": "page_walker"}
 WALKER_COUNTS = ("walks", "reads", "cas", "lost", "killed", "marks")
+BLOCKS = ("Chaco-VTLB", "load-store unit")
+
+
+def block_of(name):
+    return BLOCKS[os.path.basename(name).startswith("cvt_lsu_")]
 
 
 def read_points(path):
@@ -65,6 +70,27 @@ def log_counts(log_dir):
     return counts
 
 
+def block_counts(log_dir, errors):
+    counts = collections.Counter()
+    for path in glob.glob(os.path.join(log_dir, "lsu_*.log")):
+        with open(path, encoding="utf-8", errors="replace") as log:
+            for line in log:
+                if not line.startswith("cover"):
+                    continue
+                match = re.fullmatch(r"cover (\w+) (\d+)\s*", line)
+                if match:
+                    counts[match[1]] += int(match[2])
+                else:
+                    errors.append(f"{os.path.basename(path)}: cannot read '{line.strip()}'")
+    return counts
+
+
+def block_plan(text):
+    section = re.search(r"^Vector load-store unit\n-+\n(.*?)(?=^\S[^\n]*\n-{3,}\n|\Z)", text, re.S | re.M)
+    table = section and re.search(r"^Cover points\n~+\n(.*?)(?=^\S[^\n]*\n~{3,}\n|\Z)", section[1], re.S | re.M)
+    return re.findall(r"``(\w+)``", table[1]) if table else []
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
@@ -90,8 +116,8 @@ def main():
         key = ("rtl/" + os.path.basename(path), int(fields["l"]), fields.get("n", ""), kind,
                fields.get("o", ""))
         points[key] = points.get(key, False) or count > 0
-        instances[kind][0] += count > 0
-        instances[kind][1] += 1
+        instances[(block_of(path), kind)][0] += count > 0
+        instances[(block_of(path), kind)][1] += 1
 
     sources = {}
     for name in {key[0] for key in points}:
@@ -121,26 +147,30 @@ def main():
     def percent(hit, total):
         return 100.0 * hit / total if total else 100.0
 
-    print(f"{'file':32} {'lines':>16} {'branches':>16} {'excluded':>9}")
-    totals = {"line": [0, 0, 0], "branch": [0, 0, 0]}
-    for name in sorted(sources):
-        cells = []
+    for block in BLOCKS:
+        names = sorted(name for name in sources if block_of(name) == block)
+        print(f"{block + ' file':32} {'lines':>16} {'branches':>16} {'excluded':>9}")
+        totals = {"line": [0, 0, 0], "branch": [0, 0, 0]}
+        for name in names:
+            cells = []
+            for kind in ("line", "branch"):
+                hit, total, excluded = tally[(name, kind)]
+                for i, value in enumerate((hit, total, excluded)):
+                    totals[kind][i] += value
+                cells.append(f"{hit:5}/{total:<5} {percent(hit, total):5.1f}%")
+            excluded = tally[(name, "line")][2] + tally[(name, "branch")][2]
+            print(f"{name:32} {cells[0]:>16} {cells[1]:>16} {excluded:9}")
+        cells = [f"{totals[k][0]:5}/{totals[k][1]:<5} {percent(*totals[k][:2]):5.1f}%" for k in totals]
+        print(f"{'total':32} {cells[0]:>16} {cells[1]:>16} {totals['line'][2] + totals['branch'][2]:9}")
+        cells = [f"{instances[(block, k)][0]:5}/{instances[(block, k)][1]:<5} "
+                 f"{percent(*instances[(block, k)]):5.1f}%" for k in totals]
+        print(f"{'by instance, no exclusions':32} {cells[0]:>16} {cells[1]:>16}")
+        print()
+        if not names:
+            errors.append(f"no rtl coverage points of {block} in the merged data")
         for kind in ("line", "branch"):
-            hit, total, excluded = tally[(name, kind)]
-            for i, value in enumerate((hit, total, excluded)):
-                totals[kind][i] += value
-            cells.append(f"{hit:5}/{total:<5} {percent(hit, total):5.1f}%")
-        excluded = tally[(name, "line")][2] + tally[(name, "branch")][2]
-        print(f"{name:32} {cells[0]:>16} {cells[1]:>16} {excluded:9}")
-    cells = [f"{totals[k][0]:5}/{totals[k][1]:<5} {percent(*totals[k][:2]):5.1f}%" for k in totals]
-    print(f"{'total':32} {cells[0]:>16} {cells[1]:>16} {totals['line'][2] + totals['branch'][2]:9}")
-    cells = [f"{instances[k][0]:5}/{instances[k][1]:<5} {percent(*instances[k]):5.1f}%" for k in totals]
-    print(f"{'by instance, no exclusions':32} {cells[0]:>16} {cells[1]:>16}")
-    if not points:
-        errors.append("no rtl coverage points in the merged data")
-    for kind, label in (("line", "line"), ("branch", "branch")):
-        if percent(*totals[kind][:2]) < args.min:
-            errors.append(f"{label} coverage {percent(*totals[kind][:2]):.1f}% is under {args.min:g}%")
+            if percent(*totals[kind][:2]) < args.min:
+                errors.append(f"{block} {kind} coverage {percent(*totals[kind][:2]):.1f}% is under {args.min:g}%")
 
     # cover points named in the test plan
     with open(args.plan, encoding="utf-8") as plan:
@@ -161,6 +191,24 @@ def main():
     print(f"cover points: {len(dict.fromkeys(wanted)) - missed} of {len(dict.fromkeys(wanted))} reached")
     if not wanted:
         errors.append("the test plan lists no cover points")
+
+    # the block testbench prints every cover point of its own, which includes those that the
+    # plan names only as the ends of a range
+    planned = block_plan(text)
+    counts = block_counts(args.logs, errors)
+    names = dict.fromkeys(planned + sorted(counts))
+    missed = 0
+    for name in names:
+        if not counts.get(name):
+            missed += 1
+            state = "not found" if name not in counts else "not reached"
+            errors.append(f"load-store unit cover point {name} {state}")
+    print(f"load-store unit cover points: {len(names) - missed} of {len(names)} reached, "
+          f"{len(planned)} named in the test plan")
+    if not planned:
+        errors.append("the test plan lists no cover points of the load-store unit")
+    if not counts:
+        errors.append("no load-store unit run printed its cover points")
 
     for error in errors:
         print("FAIL " + error)

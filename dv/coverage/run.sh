@@ -39,6 +39,20 @@ mkdir -p "$logs" "$data"
   done
   echo "stlb_1 stlb_default/Vtb_stlb +seed=1"
   for b in default no_sv48 no_napot no_hw_ad; do echo "walker_${b}_1 walker_$b/Vcvt_page_walker_tb +seed=1"; done
+
+  # load-store unit: every directed test of the block testbench, random seeds, then its unit testbenches
+  for t in $("$dir/lsu_tb/lsu_tb" list | awk '$1 !~ /^random/ {print $1}'); do
+    echo "lsu_$t lsu_tb/lsu_tb $t --seed 1"
+  done
+  for t in random random_faults random_eager random_kill; do echo "lsu_$t.1 lsu_tb/lsu_tb $t --seed 1"; done
+  for t in random_reset random_long; do
+    for seed in 1 2; do echo "lsu_$t.$seed lsu_tb/lsu_tb $t --seed $seed"; done
+  done
+  for u in agu load queue issue store operand; do
+    for seed in 1 2 3 4; do echo "${u}_$seed lsu_$u/Vtb_lsu_$u +seed=$seed"; done
+  done
+  echo "agu_11 lsu_agu/Vtb_lsu_agu +seed=11 +ready=100 +fetch=100"
+  echo "agu_12 lsu_agu/Vtb_lsu_agu +seed=12 +ready=15 +fetch=30"
 } > "$runs"
 
 # one line a run, each writing its counts under data/NAME
@@ -47,13 +61,26 @@ xargs -P "$jobs" -L 1 sh -c '
   out=$0/data/$name
   mkdir -p "$out"
   case $name in
-    top_*|noad_*|nosv48_*|nonapot_*|minimal_*|replay_*) CVT_COV_DIR=$out timeout 300 "$0/$bin" "$@" > "$0/logs/$name.log" 2>&1 ;;
+    top_*|noad_*|nosv48_*|nonapot_*|minimal_*|replay_*|lsu_*) CVT_COV_DIR=$out timeout 300 "$0/$bin" "$@" > "$0/logs/$name.log" 2>&1 ;;
     walker_*) timeout 300 "$0/$bin" "$@" +coverage="$out/walker" > "$0/logs/$name.log" 2>&1 ;;
     *) timeout 300 "$0/$bin" "$@" +verilator+coverage+file+"$out/cov.dat" > "$0/logs/$name.log" 2>&1 ;;
   esac
   rc=$?
   files=$(ls "$out" | wc -l)
   if [ $rc -eq 0 ]; then status=PASS; else status="FAIL (exit $rc)"; fi
+
+  # the load-store unit testbenches report some failed checks on a FAIL line alone
+  case $name in
+    lsu_*|agu_*|load_*|queue_*|issue_*|store_*|operand_*)
+      [ $rc -ne 0 ] || grep -q "^PASS" "$0/logs/$name.log" || status="FAIL (no PASS line)" ;;
+  esac
+
+  # a known failure of the block testbench still counts, as in its own test run
+  case $name in
+    lsu_*) [ "$status" = PASS ] || ! awk -v t="${name#lsu_}" '"'"'$1 == t {n++} END {exit !n}'"'"' \
+      dv/lsu_tb/known_failures.txt || status="KNOWN ${status#FAIL }" ;;
+  esac
+
   echo "$name $status, $files coverage files"
 ' "$dir" < "$runs" > "$results"
 
