@@ -237,6 +237,9 @@ void Harness::reset(unsigned cycles) {
       v->dropped = true;
       if (started_ && cycle > 0) cover("reset_in_traffic");
     }
+
+    // the translation unit is reset too, so the record of a killed instruction never comes
+    if (v->killed && !v->rec_sent) v->dropped = true;
   }
   for (size_t p = 0; p < dispatch_; ++p) {
     ScalarOp *s = program_[p].scalar;
@@ -276,6 +279,7 @@ void Harness::reset(unsigned cycles) {
   held_cpl_ = held_opreq_ = held_rfwr_ = held_elem_ = held_mem_ = Held();
   mem_req_prev_valid_ = false;
 
+  trace(format("reset for %u cycles", cycles));
   in_reset_ = true;
   for (unsigned c = 0; c < cycles; ++c) step();
   in_reset_ = false;
@@ -915,7 +919,7 @@ void Harness::update(const Sample &s) {
         op->first_offer_cycle = cycle;
         if (op->killed && op->kill_cycle < cycle) fail(format("killed instruction %u offers its first beat", op->id));
         for (auto &k : vecs_) {
-          if (k->killed && k->first_offered && k->kill_cycle < cycle && k.get() != op &&
+          if (k->killed && !k->dropped && k->first_offered && k->kill_cycle < cycle && k.get() != op &&
               !(k->rec_sent && k->rec_cycle < cycle))
             fail(format("first beat of instruction %u before the record of killed instruction %u", op->id, k->id));
         }

@@ -754,7 +754,7 @@ static Register l6("l6_segment_unpack_rate", "segment loads and stores, NF 2, 3,
                           (store ? "_store" : "_load");
         ok = rate_run(seed, tag, 6, 7.0, [&](Harness &h) {
           uint64_t fields = 0;
-          for (unsigned n = 0; fields < 1024; ++n) {
+          for (unsigned n = 0; fields < 8192; ++n) {
             Instr in = unit(store, eew, 0, kVa + 0x1000 + (n % 8) * 0x400, nf == 2 ? 2 : nf <= 4 ? 1 : 0);
             in.nf = nf;
             in.evl = vlmax(in);
