@@ -752,8 +752,10 @@ up over all runs and lists the points that no run reached.
 Running
 ~~~~~~~
 
-``make -C dv/lsu_tb BUILD=<folder> VERILATOR=<simulator command>`` builds the
-testbench and the model check, and ``LSU_TB_BIN=<folder>
+``dv/lsu_tb/lsu_tb.mk``, included after the flow include, adds the testbench
+to ``make test`` as ``lsu_tb``, and its target ``lsu-tb-test`` builds and runs
+it alone. ``make -C dv/lsu_tb BUILD=<folder> VERILATOR=<simulator command>``
+builds the testbench and the model check, and ``LSU_TB_BIN=<folder>
 dv/lsu_tb/run_tests.sh <jobs>`` runs every test, prints one PASS or FAIL line
 each and exits non-zero on a failure. A test named in
 ``dv/lsu_tb/known_failures.txt`` (one test and its reason a line) is reported
