@@ -696,6 +696,33 @@ Design review cases
      - ``l14_element_rate_lmul8``
      - strided and indexed loads and stores at LMUL 8, elements a cycle
 
+The rules that the ordering protocol models confirm are covered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - rule
+     - test or check
+   * - no first beat after a kill before the killed records
+     - ``l1_killed_gather_flush``, and the first-beat check in every run
+   * - the hold ends only in the cycle after the last record
+     - the first-beat check, which needs the record in an earlier cycle
+   * - a completion record waits for its translation record
+     - ``l1_pmp_trap_before_record``, and the completion check in every run
+   * - commit only when no older instruction can trap or be killed
+     - the core model's commit rule, and ``random_eager`` for early commits
+   * - a tag frees only after its record, responses and writes
+     - ``l3_tag_reuse_in_flight``, ``rows_before_record``
+   * - ``ord_clear_i`` held until retirement or kill
+     - the core model, and the ordering check on every new request
+   * - ``ord_pending_o`` falls in the cycle after the last write
+     - ``l7_store_then_scalar_load``, and the check that a store's own bit
+       is high when its write is accepted
+   * - the second issue stage drops a request after a recorded fault
+     - ``fault_pmp``, ``l4_late_responses``, and the check that every
+       written byte belongs to a store field below its fault
+
 The rate tests check the figures of the specification's targets with the
 testbench's translation model (eight cycles, always ready) in place of
 Chaco-VTLB, one run for each width, form and direction, and print each

@@ -1348,16 +1348,23 @@ void Harness::mem_request(const Sample &s, bool fresh) {
     for (unsigned t = 0; t < 4; ++t)
       if (((s.ord_pending >> t) & 1) && owner_[t] && owner_[t]->in.store) pending = true;
     if (!pending) fail("memory write accepted while no store has its ordering output high");
+    std::vector<const VecOp *> whole;
+    for (const VecOp *v : owner_)
+      if (v && v->in.store && v->committed && v->in_flight() && !v->xflushed) whole.push_back(v);
     for (unsigned j = 0; j < 64; ++j) {
       if (!((s.mem_be >> j) & 1)) continue;
       uint64_t pa = base + j;
       bool owned = false;
-      for (const VecOp *v : owner_)
-        if (v && v->in.store && v->committed && v->in_flight() && !v->xflushed && v->plan.write_bytes.count(pa))
-          owned = true;
+      for (const VecOp *v : whole) owned = owned || v->plan.write_bytes.count(pa);
       if (!owned) fail(format("memory write of byte 0x%" PRIx64 ", which no store in flight may write", pa));
+      whole.erase(std::remove_if(whole.begin(), whole.end(), [&](const VecOp *v) { return !v->plan.write_bytes.count(pa); }),
+                  whole.end());
       mem_[pa] = s.mem_data[j];
     }
+
+    // the writing store's own bit stays high in the cycle its write is accepted
+    if (whole.size() == 1 && !((s.ord_pending >> whole.front()->tag) & 1))
+      fail(format("memory write of store %u accepted while its ordering output is low", whole.front()->id));
     return;
   }
 
