@@ -237,6 +237,9 @@ void Harness::reset(unsigned cycles) {
       v->dropped = true;
       if (started_ && cycle > 0) cover("reset_in_traffic");
     }
+
+    // the translation unit is reset too, so the record of a killed instruction never comes
+    if (v->killed && !v->rec_sent) v->dropped = true;
   }
   for (size_t p = 0; p < dispatch_; ++p) {
     ScalarOp *s = program_[p].scalar;
@@ -276,6 +279,7 @@ void Harness::reset(unsigned cycles) {
   held_cpl_ = held_opreq_ = held_rfwr_ = held_elem_ = held_mem_ = Held();
   mem_req_prev_valid_ = false;
 
+  trace(format("reset for %u cycles", cycles));
   in_reset_ = true;
   for (unsigned c = 0; c < cycles; ++c) step();
   in_reset_ = false;
@@ -915,7 +919,7 @@ void Harness::update(const Sample &s) {
         op->first_offer_cycle = cycle;
         if (op->killed && op->kill_cycle < cycle) fail(format("killed instruction %u offers its first beat", op->id));
         for (auto &k : vecs_) {
-          if (k->killed && k->first_offered && k->kill_cycle < cycle && k.get() != op &&
+          if (k->killed && !k->dropped && k->first_offered && k->kill_cycle < cycle && k.get() != op &&
               !(k->rec_sent && k->rec_cycle < cycle))
             fail(format("first beat of instruction %u before the record of killed instruction %u", op->id, k->id));
         }
@@ -1344,16 +1348,23 @@ void Harness::mem_request(const Sample &s, bool fresh) {
     for (unsigned t = 0; t < 4; ++t)
       if (((s.ord_pending >> t) & 1) && owner_[t] && owner_[t]->in.store) pending = true;
     if (!pending) fail("memory write accepted while no store has its ordering output high");
+    std::vector<const VecOp *> whole;
+    for (const VecOp *v : owner_)
+      if (v && v->in.store && v->committed && v->in_flight() && !v->xflushed) whole.push_back(v);
     for (unsigned j = 0; j < 64; ++j) {
       if (!((s.mem_be >> j) & 1)) continue;
       uint64_t pa = base + j;
       bool owned = false;
-      for (const VecOp *v : owner_)
-        if (v && v->in.store && v->committed && v->in_flight() && !v->xflushed && v->plan.write_bytes.count(pa))
-          owned = true;
+      for (const VecOp *v : whole) owned = owned || v->plan.write_bytes.count(pa);
       if (!owned) fail(format("memory write of byte 0x%" PRIx64 ", which no store in flight may write", pa));
+      whole.erase(std::remove_if(whole.begin(), whole.end(), [&](const VecOp *v) { return !v->plan.write_bytes.count(pa); }),
+                  whole.end());
       mem_[pa] = s.mem_data[j];
     }
+
+    // the writing store's own bit stays high in the cycle its write is accepted
+    if (whole.size() == 1 && !((s.ord_pending >> whole.front()->tag) & 1))
+      fail(format("memory write of store %u accepted while its ordering output is low", whole.front()->id));
     return;
   }
 
