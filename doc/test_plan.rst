@@ -58,8 +58,9 @@ Coverage
 runs the list above, merges the counts and checks three things:
 
 - At least 90% of the coverage points of the RTL files are hit, for lines and
-  for branches separately. Points are merged by source position, so a point
-  counts as hit when any instance, build or test reaches it.
+  for branches separately, and for Chaco-VTLB and the vector load-store unit
+  (``rtl/cvt_lsu_*.sv``) apart. Points are merged by source position, so a
+  point counts as hit when any instance, build or test reaches it.
 - Every exclusion in ``dv/coverage/exclusions.tsv`` gives its reason, still
   matches the source text it names, and removes at least one point.
 - Every cover point in the tables below is reached at least once.
@@ -775,6 +776,26 @@ up over all runs and lists the points that no run reached.
        ``operand_backpressure``, ``partial_row_write``
      - back-pressure at each port, a register write with some bytes
        disabled
+
+Coverage of the block
+~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` builds the block testbench and the unit testbenches of the
+block (``dv/lsu_agu``, ``dv/lsu_load``, ``dv/lsu_queue``, ``dv/lsu_issue``,
+and ``dv/lsu_store`` with its operand fetch testbench) with line and branch
+coverage. It runs every directed test on seed 1, ``random``,
+``random_faults``, ``random_eager`` and ``random_kill`` on seed 1,
+``random_reset`` and ``random_long`` on seeds 1 and 2, and the unit
+testbenches on the seeds and settings of ``make test``. A unit testbench run
+passes only when it exits with status 0 and prints its PASS line. A failed
+block test that is named in ``dv/lsu_tb/known_failures.txt`` still
+contributes its counts, and any other failed run fails the check.
+
+The cover point counts are read from the ``cover`` lines of the block
+testbench's logs and added up over the runs. Every point that the testbench
+prints and every point named in the table above must be reached, so the forms
+between ``unit_load`` and ``indexed_ordered_store`` are taken from the
+testbench's own list. A ``cover`` line that cannot be read fails the check.
 
 Running
 ~~~~~~~

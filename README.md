@@ -100,7 +100,7 @@ tests on the netlist, and a four-state run from unknown values through reset
 | `test` | the four unit testbenches and the top-level testbench (every directed test, the four targets, random seeds on the default build and on each build with options left out, and the case replays), with assertions on and random initial state |
 | `elab` | the synthesis tool's check for latches, combinational loops, undriven and multiply driven nets, on each build |
 | `formal` | SymbiYosys proofs of the fault unit, miss tracker, page walker and context control invariants, and of the fence invariant over the tracker, the walker and both TLBs together |
-| `coverage` | line and branch coverage over every testbench, and the test plan's cover points |
+| `coverage` | line and branch coverage over every testbench, with Chaco-VTLB's and the load-store unit's figures apart, and the test plan's cover points |
 | `spike` | the bare-metal programs run in Spike and replayed through the RTL |
 | `mutants` | the 30 planted faults of `dv/mutants/mutants.tsv`, each run against its test |
 
