@@ -11,6 +11,9 @@ results=$dir/results.txt
 rm -rf "$logs" "$data" "$dir/merged.dat" "$dir/annotated"
 mkdir -p "$logs" "$data"
 
+lsu_tests=$("$dir/lsu_tb/lsu_tb" list | awk '$1 !~ /^random/ {print $1}')
+[ -n "$lsu_tests" ] || { echo "coverage: the load-store unit testbench lists no test"; exit 1; }
+
 # top-level tests as dv/tb/run_tests.sh lists them, then the unit testbenches on their own seeds
 {
   for t in $("$dir/top_ad/cvt_tb" list | awk '$1 !~ /^random/ {print $1}'); do
@@ -41,9 +44,7 @@ mkdir -p "$logs" "$data"
   for b in default no_sv48 no_napot no_hw_ad; do echo "walker_${b}_1 walker_$b/Vcvt_page_walker_tb +seed=1"; done
 
   # load-store unit: every directed test of the block testbench, random seeds, then its unit testbenches
-  for t in $("$dir/lsu_tb/lsu_tb" list | awk '$1 !~ /^random/ {print $1}'); do
-    echo "lsu_$t lsu_tb/lsu_tb $t --seed 1"
-  done
+  for t in $lsu_tests; do echo "lsu_$t lsu_tb/lsu_tb $t --seed 1"; done
   for t in random random_faults random_eager random_kill; do echo "lsu_$t.1 lsu_tb/lsu_tb $t --seed 1"; done
   for t in random_reset random_long; do
     for seed in 1 2; do echo "lsu_$t.$seed lsu_tb/lsu_tb $t --seed $seed"; done
