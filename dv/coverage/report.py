@@ -86,8 +86,9 @@ def block_counts(log_dir, errors):
 
 
 def block_plan(text):
-    section = re.search(r"^Vector load-store unit\n-+\n(.*?)(?=^\S[^\n]*\n-{3,}\n|\Z)", text, re.S | re.M)
-    table = section and re.search(r"^Cover points\n~+\n(.*?)(?=^\S[^\n]*\n~{3,}\n|\Z)", section[1], re.S | re.M)
+    heading = r"^{}\n{}+\n(.*?)(?=^\S[^\n]*\n{}{{3,}}\n|\Z)"
+    section = re.search(heading.format("Vector load-store unit", "-", "-"), text, re.S | re.M)
+    table = section and re.search(heading.format("Cover points", "~", "~"), section[1], re.S | re.M)
     return re.findall(r"``(\w+)``", table[1]) if table else []
 
 
@@ -170,7 +171,8 @@ def main():
             errors.append(f"no rtl coverage points of {block} in the merged data")
         for kind in ("line", "branch"):
             if percent(*totals[kind][:2]) < args.min:
-                errors.append(f"{block} {kind} coverage {percent(*totals[kind][:2]):.1f}% is under {args.min:g}%")
+                figure = percent(*totals[kind][:2])
+                errors.append(f"{block} {kind} coverage {figure:.1f}% is under {args.min:g}%")
 
     # cover points named in the test plan
     with open(args.plan, encoding="utf-8") as plan:

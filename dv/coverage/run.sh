@@ -43,7 +43,7 @@ lsu_tests=$("$dir/lsu_tb/lsu_tb" list | awk '$1 !~ /^random/ {print $1}')
   echo "stlb_1 stlb_default/Vtb_stlb +seed=1"
   for b in default no_sv48 no_napot no_hw_ad; do echo "walker_${b}_1 walker_$b/Vcvt_page_walker_tb +seed=1"; done
 
-  # load-store unit: every directed test of the block testbench, random seeds, then its unit testbenches
+  # load-store unit: directed tests, random seeds, then the unit testbenches
   for t in $lsu_tests; do echo "lsu_$t lsu_tb/lsu_tb $t --seed 1"; done
   for t in random random_faults random_eager random_kill; do echo "lsu_$t.1 lsu_tb/lsu_tb $t --seed 1"; done
   for t in random_reset random_long; do
