@@ -12,19 +12,21 @@ module cvt_lsu_issue_line
     input instr_t [LsuSlots-1:0] slot_instr_i,
     input vreg_t  [LsuSlots-1:0] mask_i,
 
-    input logic            start_i,
-    input logic            lead_i,
-    input tag_t            lead_slot_i,
-    input logic      [1:0] lead_valid_i,
-    input elem_idx_t [1:0] lead_k_i,
-    input logic      [1:0] lead_squash_i,
-    input line_t     [1:0] lead_line_i,
-    input logic      [1:0] lead_straddle_i,
-    input line_t     [1:0] lead_line2_i,
+    input  logic            head_valid_i,
+    output logic            start_ready_o,
+    input  logic            start_i,
+    input  logic            lead_i,
+    input  tag_t            lead_slot_i,
+    input  logic      [1:0] lead_valid_i,
+    input  elem_idx_t [1:0] lead_k_i,
+    input  logic      [1:0] lead_squash_i,
+    input  line_t     [1:0] lead_line_i,
+    input  logic      [1:0] lead_straddle_i,
+    input  line_t     [1:0] lead_line2_i,
 
     input logic ended_i,
     input logic killed_i,
-    input evl_t limit_i,
+    input evl_t [LsuSlots-1:0] limit_i,
     input logic emit_ok_i,
 
     output logic                    active_o,
@@ -91,30 +93,69 @@ module cvt_lsu_issue_line
   localparam step_table_t StepSegs = step_table(1'b0);
   localparam step_table_t StepSkew = step_table(1'b1);
 
+  // each byte of a segment takes the mask bit of its segment
+  function automatic logic [ExpW-1:0] expand(logic [WinW-1:0] window, logic [2:0] nf,
+                                             logic [1:0] eew);
+    expand = '0;
+    for (int n = 0; n < 8; n++) begin
+      for (int e = 0; e < 4; e++) begin
+        if (nf == 3'(n) && eew == 2'(e)) begin
+          for (int t = 0; t < WinW; t++) begin
+            for (int b = 0; b < ((n + 1) << e); b++) begin
+              if (t * ((n + 1) << e) + b < ExpW) begin
+                expand[t*((n+1)<<e)+b] = window[t];
+              end
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
   // setup pipeline at allocation
-  logic                     setup1_valid_q;
-  tag_t                     setup1_slot_q;
-  span_t                    setup1_lo_q;
-  span_t                    setup1_hi_q;
-  logic                     setup2_valid_q;
-  tag_t                     setup2_slot_q;
-  setup_t                   setup2_q;
-  setup_t    [LsuSlots-1:0] setup_q;
+  logic                  setup1_valid_q;
+  tag_t                  setup1_slot_q;
+  span_t                 setup1_lo_q;
+  span_t                 setup1_hi_q;
+  logic                  setup2_valid_q;
+  tag_t                  setup2_slot_q;
+  setup_t                setup2_q;
+  setup_t [LsuSlots-1:0] setup_q;
 
   // an instruction is read a few fields at a time, and only the line of a position
   // verilator lint_off UNUSEDSIGNAL
-  instr_t                   alloc_instr;
-  instr_t                   setup1_instr;
-  pos_t                     setup1_first;
-  pos_t                     setup1_end;
+  instr_t                alloc_instr;
+  instr_t                setup1_instr;
+  pos_t                  setup1_first;
+  pos_t                  setup1_end;
   // verilator lint_on UNUSEDSIGNAL
-  off_t                     setup1_x0;
-  off_t                     setup1_x1;
-  elem_idx_t                setup1_seg0;
-  elem_idx_t                setup1_seg1;
-  setup_t                   setup1_next;
+  off_t                  setup1_x0;
+  off_t                  setup1_x1;
+  setup_t                setup1_next;
+  logic                  setup_mid_valid_q;
+  tag_t                  setup_mid_slot_q;
+  setup_t                setup_mid_q;
+  off_t                  setup_mid_x1_q;
+  setup_t                setup_mid_next;
+  // verilator lint_off UNUSEDSIGNAL
+  instr_t                setup_mid_instr;
+  // verilator lint_on UNUSEDSIGNAL
 
-  setup_t                   setup2_done;
+  // segments of the first two lines
+  assign setup_mid_instr = slot_instr_i[setup_mid_slot_q];
+
+  always_comb begin
+    setup_mid_next = setup_mid_q;
+    setup_mid_next.seg0 = '0;
+    if (!setup_mid_q.x0[OffW-1]) begin
+      setup_mid_next.seg0 =
+          field_seg(elem_idx_t'(setup_mid_q.x0 >>> setup_mid_instr.eew), setup_mid_instr.nf);
+    end
+    setup_mid_next.seg1 =
+        field_seg(elem_idx_t'(setup_mid_x1_q >>> setup_mid_instr.eew), setup_mid_instr.nf);
+  end
+
+  setup_t setup2_done;
 
   // offset of the line start within its segment
   always_comb begin
@@ -134,21 +175,14 @@ module cvt_lsu_issue_line
     setup1_x0    = off_t'({setup1_first[PosW-1:LineOffW], {LineOffW{1'b0}}})
                  - off_t'(setup1_instr.base[PgOffW-1:0]);
     setup1_x1 = setup1_x0 + off_t'(LineBytes);
-    setup1_seg0 = '0;
-    if (!setup1_x0[OffW-1]) begin
-      setup1_seg0 = field_seg(elem_idx_t'(setup1_x0 >>> setup1_instr.eew), setup1_instr.nf);
-    end
-    setup1_seg1           = field_seg(elem_idx_t'(setup1_x1 >>> setup1_instr.eew), setup1_instr.nf);
 
-    setup1_next           = '0;
-    setup1_next.start_ln  = setup1_first[PosW-1:LineOffW];
-    setup1_next.end_ln    = setup1_end[PosW-1:LineOffW];
-    setup1_next.empty     = setup1_lo_q >= setup1_hi_q;
-    setup1_next.x0        = setup1_x0;
-    setup1_next.seg0      = setup1_seg0;
-    setup1_next.seg1      = setup1_seg1;
-    setup1_next.lo        = setup1_lo_q;
-    setup1_next.hi        = setup1_hi_q;
+    setup1_next = '0;
+    setup1_next.start_ln = setup1_first[PosW-1:LineOffW];
+    setup1_next.end_ln = setup1_end[PosW-1:LineOffW];
+    setup1_next.empty = setup1_lo_q >= setup1_hi_q;
+    setup1_next.x0 = setup1_x0;
+    setup1_next.lo = setup1_lo_q;
+    setup1_next.hi = setup1_hi_q;
     setup1_next.seg_bytes = seg_bytes_of(setup1_instr.nf, setup1_instr.eew);
     setup1_next.step_segs = StepSegs[{setup1_instr.nf, setup1_instr.eew}];
     setup1_next.step_skew = StepSkew[{setup1_instr.nf, setup1_instr.eew}];
@@ -156,14 +190,18 @@ module cvt_lsu_issue_line
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      setup1_valid_q <= 1'b0;
-      setup1_slot_q  <= '0;
-      setup1_lo_q    <= '0;
-      setup1_hi_q    <= '0;
-      setup2_valid_q <= 1'b0;
-      setup2_slot_q  <= '0;
-      setup2_q       <= '0;
-      setup_q        <= '0;
+      setup1_valid_q    <= 1'b0;
+      setup1_slot_q     <= '0;
+      setup1_lo_q       <= '0;
+      setup1_hi_q       <= '0;
+      setup_mid_valid_q <= 1'b0;
+      setup_mid_slot_q  <= '0;
+      setup_mid_q       <= '0;
+      setup_mid_x1_q    <= '0;
+      setup2_valid_q    <= 1'b0;
+      setup2_slot_q     <= '0;
+      setup2_q          <= '0;
+      setup_q           <= '0;
     end else begin
       setup1_valid_q <= alloc_valid_i;
       if (alloc_valid_i) begin
@@ -175,10 +213,16 @@ module cvt_lsu_issue_line
             alloc_instr.nf, alloc_instr.eew
         ));
       end
-      setup2_valid_q <= setup1_valid_q;
+      setup_mid_valid_q <= setup1_valid_q;
       if (setup1_valid_q) begin
-        setup2_slot_q <= setup1_slot_q;
-        setup2_q      <= setup1_next;
+        setup_mid_slot_q <= setup1_slot_q;
+        setup_mid_q      <= setup1_next;
+        setup_mid_x1_q   <= setup1_x1;
+      end
+      setup2_valid_q <= setup_mid_valid_q;
+      if (setup_mid_valid_q) begin
+        setup2_slot_q <= setup_mid_slot_q;
+        setup2_q      <= setup_mid_next;
       end
       if (setup2_valid_q) begin
         setup_q[setup2_slot_q] <= setup2_done;
@@ -192,12 +236,9 @@ module cvt_lsu_issue_line
   ln_t                         ln_q;
   ln_t                         end_ln_q;
   off_t                        x0_q;
-  elem_idx_t                   seg_q;
   skew_t                       skew_q;
-  logic                        first_q;
-  elem_idx_t                   seg1_q;
-  skew_t                       skew1_q;
-  span_t                       lo_q;
+  elem_idx_t                   seg_after_q;
+  skew_t                       skew_after_q;
   span_t                       hi_q;
   seg_bytes_t                  seg_bytes_q;
   seg_bytes_t                  step_segs_q;
@@ -211,65 +252,42 @@ module cvt_lsu_issue_line
   logic        [          2:0] nf_q;
   logic        [          1:0] eew_q;
   logic                        misaligned_q;
-  logic        [     WinW-1:0] window_q;
+  logic        [     ExpW-1:0] expanded_q;
 
   // byte enables of the current line
-  logic        [     WinW-1:0] window;
-  logic        [     ExpW-1:0] expanded;
   logic        [ExpW+WinW-1:0] padded;
   logic        [LineBytes-1:0] be_mask;
   logic        [    SkewW-1:0] shift;
   logic        [LineBytes-1:0] be_range;
   logic        [LineBytes-1:0] be;
-  span_t                       limit_bytes;
-  span_t                       hi_bytes;
-  logic signed [      SpanW:0] lo_rel;
-  logic signed [      SpanW:0] hi_rel;
+  logic signed [      SpanW:0] lo_rel_q;
+  logic signed [      SpanW:0] hi_rel_q;
   logic                        page_sel;
   logic                        straddle_wait;
   logic                        beyond;
   logic                        last_line;
 
-  assign window = window_q;
-
-  // each byte of a segment takes the mask bit of its segment
   always_comb begin
-    expanded = '0;
-    for (int nf = 0; nf < 8; nf++) begin
-      for (int eew = 0; eew < 4; eew++) begin
-        if (nf_q == 3'(nf) && eew_q == 2'(eew)) begin
-          for (int t = 0; t < WinW; t++) begin
-            for (int b = 0; b < ((nf + 1) << eew); b++) begin
-              if (t * ((nf + 1) << eew) + b < ExpW) begin
-                expanded[t*((nf+1)<<eew)+b] = window[t];
-              end
-            end
-          end
-        end
-      end
-    end
-    padded  = {expanded, {WinW{1'b0}}};
+    padded  = {expanded_q, {WinW{1'b0}}};
     shift   = SkewW'(skew_q + skew_t'(WinW));
     be_mask = LineBytes'(padded >> shift);
   end
 
+  // the bounds of the line, relative to its first byte, are registered a cycle ahead. The
+  // fault limit in them is a cycle old, and the second issue stage checks the current one.
   always_comb begin
-    limit_bytes = span_t'(limit_i) << eew_q;
-    hi_bytes    = (limit_bytes < hi_q) ? limit_bytes : hi_q;
-    lo_rel      = $signed({1'b0, lo_q}) - (SpanW + 1)'(x0_q);
-    hi_rel      = $signed({1'b0, hi_bytes}) - (SpanW + 1)'(x0_q);
     for (int j = 0; j < LineBytes; j++) begin
-      be_range[j] = (lo_rel <= $signed((SpanW + 1)'(j))) && (hi_rel > $signed((SpanW + 1)'(j)));
+      be_range[j] = (lo_rel_q <= $signed((SpanW + 1)'(j))) && (hi_rel_q > $signed((SpanW + 1)'(j)));
     end
     be = be_mask & be_range;
   end
 
   assign page_sel = ln_q[LnW-1];
-  assign beyond = !active_q || (ln_q > end_ln_q) || (hi_rel <= 0);
+  assign beyond = !active_q || (ln_q > end_ln_q) || (hi_rel_q <= 0);
   assign last_line = (ln_q >= end_ln_q);
 
-  // the last line of the first page holds the first part of a field that straddles into the
-  // second one; it waits for that field's leader, or for the end of the instruction
+  // the last line of the first page may hold the first part of a field that straddles into
+  // the second page. It waits for that field's leader, or for the end of the instruction.
   assign straddle_wait = (ln_q == {1'b0, {(LnW - 1) {1'b1}}}) && be[LineBytes-1] && misaligned_q
                        && !page1_seen_q && !ended_i;
 
@@ -290,20 +308,11 @@ module cvt_lsu_issue_line
   assign slot_o       = slot_q;
 
   // first and last enabled byte
-  always_comb begin
-    emit_first_o = '0;
-    emit_last_o  = '0;
-    for (int j = LineBytes - 1; j >= 0; j--) begin
-      if (be[j]) begin
-        emit_first_o = LineOffW'(j);
-      end
-    end
-    for (int j = 0; j < LineBytes; j++) begin
-      if (be[j]) begin
-        emit_last_o = LineOffW'(j);
-      end
-    end
-  end
+  cvt_lsu_issue_ends u_ends (
+      .be_i   (be),
+      .first_o(emit_first_o),
+      .last_o (emit_last_o)
+  );
 
   always_comb begin
     emit_req_o         = '0;
@@ -337,67 +346,108 @@ module cvt_lsu_issue_line
     end
   end
 
-  // mask window of the next line, ready before the line's byte enables are built
-  elem_idx_t            seg_next;
-  skew_t                skew_next;
-  logic      [WinW-1:0] window_next;
-  logic                 window_masked;
-  vreg_t                window_mask;
-  elem_idx_t            window_seg;
+  // bounds of the line after this one
+  span_t                 limit_now;
+  span_t                 limit_start;
+  span_t                 hi_start;
+  logic signed [SpanW:0] hi_rel_now;
+  logic signed [SpanW:0] hi_rel_start;
+  logic signed [SpanW:0] lo_rel_start;
+  logic signed [SpanW:0] lo_rel_next;
+  logic signed [SpanW:0] hi_rel_next;
 
   always_comb begin
-    if (first_q) begin
-      seg_next  = seg1_q;
-      skew_next = skew1_q;
-    end else if (skew_q + skew_t'(step_skew_q) >= skew_t'(seg_bytes_q)) begin
-      seg_next  = seg_q + elem_idx_t'(step_segs_q) + elem_idx_t'(1);
-      skew_next = skew_q + skew_t'(step_skew_q) - skew_t'(seg_bytes_q);
-    end else begin
-      seg_next  = seg_q + elem_idx_t'(step_segs_q);
-      skew_next = skew_q + skew_t'(step_skew_q);
-    end
-
+    limit_now = span_t'(limit_i[slot_q]) << eew_q;
+    hi_rel_now = $signed({1'b0, (limit_now < hi_q) ? limit_now : hi_q}) - (SpanW + 1)'(x0_q);
+    hi_start = start_setup.empty ? '0 : start_setup.hi;
+    limit_start = span_t'(limit_i[lead_slot_i]) << lead_instr.eew;
+    hi_rel_start = $signed({1'b0, (limit_start < hi_start) ? limit_start : hi_start}) -
+        (SpanW + 1)'(start_setup.x0);
+    lo_rel_start = $signed({1'b0, start_setup.lo}) - (SpanW + 1)'(start_setup.x0);
     if (start_i) begin
-      window_masked = lead_instr.masked;
-      window_mask   = mask_i[lead_slot_i];
-      window_seg    = start_setup.seg0;
+      lo_rel_next = lo_rel_start;
+      hi_rel_next = hi_rel_start;
+    end else if (step) begin
+      lo_rel_next = lo_rel_q - (SpanW + 1)'(LineBytes);
+      hi_rel_next = hi_rel_now - (SpanW + 1)'(LineBytes);
     end else begin
-      window_masked = masked_q;
-      window_mask   = mask_i[slot_q];
-      window_seg    = seg_next;
-    end
-    window_next = '1;
-    if (window_masked) begin
-      window_next = WinW'(window_mask >> window_seg);
+      lo_rel_next = lo_rel_q;
+      hi_rel_next = hi_rel_now;
     end
   end
 
+  // mask bytes of the next line, ready before the line's byte enables are built
+  elem_idx_t            seg_next;
+  skew_t                skew_next;
+  logic      [ExpW-1:0] expanded_next;
+  logic      [WinW-1:0] window_step;
+  logic      [WinW-1:0] window_start;
+  logic      [ExpW-1:0] expanded_step;
+  logic      [ExpW-1:0] expanded_start;
+  logic      [ExpW-1:0] start_expanded_q;
+  logic                 start_window_valid_q;
+  tag_t                 start_window_slot_q;
+
+  always_comb begin
+    // the line after next, so that the next window comes from a register
+    if (skew_after_q + skew_t'(step_skew_q) >= skew_t'(seg_bytes_q)) begin
+      seg_next  = seg_after_q + elem_idx_t'(step_segs_q) + elem_idx_t'(1);
+      skew_next = skew_after_q + skew_t'(step_skew_q) - skew_t'(seg_bytes_q);
+    end else begin
+      seg_next  = seg_after_q + elem_idx_t'(step_segs_q);
+      skew_next = skew_after_q + skew_t'(step_skew_q);
+    end
+
+    // both windows are formed, so that the late start decision only selects one
+    window_step = '1;
+    if (masked_q) begin
+      window_step = WinW'(mask_i[slot_q] >> seg_after_q);
+    end
+    window_start = '1;
+    if (lead_instr.masked) begin
+      window_start = WinW'(mask_i[lead_slot_i] >> start_setup.seg0);
+    end
+    expanded_step  = expand(window_step, nf_q, eew_q);
+    expanded_start = expand(window_start, lead_instr.nf, lead_instr.eew);
+
+    // a start behind a finishing instruction takes the bytes prepared in the cycle before
+    if (!start_i) begin
+      expanded_next = expanded_step;
+    end else if (active_q) begin
+      expanded_next = start_expanded_q;
+    end else begin
+      expanded_next = expanded_start;
+    end
+  end
+
+  assign start_ready_o = !active_q || (start_window_valid_q && start_window_slot_q == lead_slot_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q     <= 1'b0;
-      store_q      <= 1'b0;
-      nf_q         <= '0;
-      eew_q        <= '0;
-      masked_q     <= 1'b0;
-      misaligned_q <= 1'b0;
-      window_q     <= '0;
-      slot_q       <= '0;
-      ln_q         <= '0;
-      end_ln_q     <= '0;
-      x0_q         <= '0;
-      seg_q        <= '0;
-      skew_q       <= '0;
-      first_q      <= 1'b0;
-      seg1_q       <= '0;
-      skew1_q      <= '0;
-      lo_q         <= '0;
-      hi_q         <= '0;
-      seg_bytes_q  <= '0;
-      step_segs_q  <= '0;
-      step_skew_q  <= '0;
-      page_valid_q <= '0;
-      page_ppn_q   <= '{default: '0};
-      page1_seen_q <= 1'b0;
+      active_q             <= 1'b0;
+      store_q              <= 1'b0;
+      nf_q                 <= '0;
+      eew_q                <= '0;
+      masked_q             <= 1'b0;
+      misaligned_q         <= 1'b0;
+      expanded_q           <= '0;
+      start_window_valid_q <= 1'b0;
+      start_window_slot_q  <= '0;
+      start_expanded_q     <= '0;
+      slot_q               <= '0;
+      ln_q                 <= '0;
+      end_ln_q             <= '0;
+      x0_q                 <= '0;
+      skew_q               <= '0;
+      seg_after_q          <= '0;
+      skew_after_q         <= '0;
+      hi_q                 <= '0;
+      seg_bytes_q          <= '0;
+      step_segs_q          <= '0;
+      step_skew_q          <= '0;
+      page_valid_q         <= '0;
+      page_ppn_q           <= '{default: '0};
+      page1_seen_q         <= 1'b0;
     end else begin
       if (finish_o) begin
         active_q <= 1'b0;
@@ -405,14 +455,19 @@ module cvt_lsu_issue_line
 
       // next line
       if (step || start_i) begin
-        window_q <= window_next;
+        expanded_q <= expanded_next;
       end
+      lo_rel_q             <= lo_rel_next;
+      hi_rel_q             <= hi_rel_next;
+      start_window_valid_q <= head_valid_i;
+      start_window_slot_q  <= lead_slot_i;
+      start_expanded_q     <= expanded_start;
       if (step) begin
-        ln_q    <= ln_q + ln_t'(1);
-        x0_q    <= x0_q + off_t'(LineBytes);
-        first_q <= 1'b0;
-        seg_q   <= seg_next;
-        skew_q  <= skew_next;
+        ln_q         <= ln_q + ln_t'(1);
+        x0_q         <= x0_q + off_t'(LineBytes);
+        skew_q       <= skew_after_q;
+        seg_after_q  <= seg_next;
+        skew_after_q <= skew_next;
       end
 
       if (start_i) begin
@@ -426,12 +481,9 @@ module cvt_lsu_issue_line
         ln_q         <= start_setup.start_ln;
         end_ln_q     <= start_setup.empty ? '0 : start_setup.end_ln;
         x0_q         <= start_setup.x0;
-        seg_q        <= start_setup.seg0;
         skew_q       <= start_setup.skew0;
-        first_q      <= 1'b1;
-        seg1_q       <= start_setup.seg1;
-        skew1_q      <= start_setup.skew1;
-        lo_q         <= start_setup.lo;
+        seg_after_q  <= start_setup.seg1;
+        skew_after_q <= start_setup.skew1;
         hi_q         <= start_setup.empty ? '0 : start_setup.hi;
         seg_bytes_q  <= start_setup.seg_bytes;
         step_segs_q  <= start_setup.step_segs;
@@ -440,7 +492,7 @@ module cvt_lsu_issue_line
         page1_seen_q <= 1'b0;
       end
 
-      // a squashed leader only marks its pages as seen; the fault limit comes from the caller
+      // a squashed leader only marks its pages as seen, and its fault limit comes from the caller
       if (lead_i) begin
         for (int l = 0; l < 2; l++) begin
           if (lead_valid_i[l]) begin
@@ -465,6 +517,23 @@ module cvt_lsu_issue_line
 `ifndef SYNTHESIS
   // disable iff on the asynchronous reset is not a synchronous use of it
   // verilator lint_off SYNCASYNCNET
+  tag_mask_t setup_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_ready_q <= '0;
+    end else begin
+      if (setup2_valid_q) begin
+        setup_ready_q[setup2_slot_q] <= 1'b1;
+      end
+      if (alloc_valid_i) begin
+        setup_ready_q[alloc_slot_i] <= 1'b0;
+      end
+    end
+  end
+
+  a_setup_ready :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> setup_ready_q[lead_slot_i]);
   a_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q || finish_o);
   a_emit_has_page :
