@@ -786,8 +786,8 @@ and ``dv/lsu_store`` with its operand fetch testbench) with line and branch
 coverage. It runs every directed test on seed 1, ``random``,
 ``random_faults``, ``random_eager`` and ``random_kill`` on seed 1,
 ``random_reset`` and ``random_long`` on seeds 1 and 2, and the unit
-testbenches on the seeds and settings of ``make test``. A unit testbench run
-passes only when it exits with status 0 and prints its PASS line. A failed
+testbenches on the seeds and settings of ``make test``. A run of the block
+passes only when it exits with status 0 and prints a PASS line. A failed
 block test that is named in ``dv/lsu_tb/known_failures.txt`` still
 contributes its counts, and any other failed run fails the check.
 
