@@ -72,9 +72,32 @@ $(SYN_DIR)/$(SYN_TOP).v: $(SYN_DIR)/files.f $(SYN_SDC) tools/synth.tcl $(shell c
 	@echo "synth $(SYN_TOP) at the slow corner"
 	@SYN_TOP=$(SYN_TOP) SYN_FILES=$(SYN_DIR)/files.f SYN_SDC=$(SYN_SDC) SYN_OUT=$(SYN_DIR) \
 	  SYN_LIBS="$(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)" SYN_LEFS="$(SYN_LEFS)" \
-	  SYN_DONT_USE="$(SYN_DONT_USE)" SYN_THREADS=$(THREADS) \
+	  SYN_DONT_USE="$(SYN_DONT_USE)" SYN_THREADS=$(THREADS) SYN_OPTIONS="$(SYN_OPTIONS)" \
 	  $(GATESYN) tools/synth.tcl > $(SYN_DIR)/synth.log 2>&1 \
 	  || { tail -n 60 $(SYN_DIR)/synth.log; exit 1; }
+
+# synthesis of the load-store unit on the same cells and script, without macros
+# because every array in it is built from flops
+
+SYN_LSU_DIR ?= $(BUILD_DIR)/syn_lsu
+SYN_LSU_SDC := syn/cvt_lsu_top.sdc
+SYN_LSU_LEFS = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
+
+.PHONY: synth-lsu
+
+synth-lsu: $(SYN_LSU_DIR)/$(LSU_TOP).v
+	@grep -v '^#' $(SYN_LSU_DIR)/results.rpt
+	@echo "five worst paths:"
+	@cat $(SYN_LSU_DIR)/paths_end.rpt
+
+$(SYN_LSU_DIR)/$(LSU_TOP).v: $(LSU_LIST) $(SYN_LSU_SDC) tools/synth.tcl $(shell grep '\.s\?v$$' $(LSU_LIST) 2>/dev/null) | $(SYN_LSU_DIR)/
+	@test -n "$(FLOW_HOME)" || { echo "synth-lsu: FLOW_HOME is not set"; exit 1; }
+	@echo "synth $(LSU_TOP) at the slow corner"
+	@SYN_TOP=$(LSU_TOP) SYN_FILES=$(LSU_LIST) SYN_SDC=$(SYN_LSU_SDC) SYN_OUT=$(SYN_LSU_DIR) \
+	  SYN_LIBS="$(SYN_CELL_LIBS)" SYN_LEFS="$(SYN_LSU_LEFS)" \
+	  SYN_DONT_USE="$(SYN_DONT_USE)" SYN_THREADS=$(THREADS) SYN_OPTIONS="$(SYN_OPTIONS)" \
+	  $(GATESYN) tools/synth.tcl > $(SYN_LSU_DIR)/synth.log 2>&1 \
+	  || { tail -n 60 $(SYN_LSU_DIR)/synth.log; exit 1; }
 
 %/:
 	@mkdir -p $@

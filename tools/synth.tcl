@@ -32,7 +32,12 @@ read_rtl -top $top -ignore_assertions [read_file_list $::env(SYN_FILES)]
 set syn_unplaced 1
 read_sdc $::env(SYN_SDC)
 
-synthesize -stages $out/stages
+# extra options of synthesize, such as effort and goal, empty for the release build
+set options {}
+if {[info exists ::env(SYN_OPTIONS)]} {
+  set options $::env(SYN_OPTIONS)
+}
+synthesize {*}$options -stages $out/stages
 
 write_netlist $out/$top.v
 
