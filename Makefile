@@ -160,7 +160,7 @@ include tools/flow.mk
 .PHONY: help lint test model mutants mutants-draw mutants-all clean
 
 help:
-	@echo "targets: lint test elab coverage formal mutants model synth spike pnr clean"
+	@echo "targets: lint test elab coverage formal mutants model synth synth-lsu spike pnr clean"
 	@echo "layout and release checks: layout equiv-synth netsim-synth xreset-synth equiv-route netsim-route xreset-route"
 
 # lint

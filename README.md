@@ -86,8 +86,9 @@ make lint test elab
 
 and `.ci/run` installs what the checks need and runs it, followed by
 `make formal coverage spike mutants`. The other targets are `model` (the
-Murphi models, outside CI), `synth` (the full-size design at the slow corner)
-and `pnr` (the release flow). `make pnr` synthesizes the design, runs the
+Murphi models, outside CI), `synth` (the full-size design at the slow corner),
+`synth-lsu` (the load-store unit alone, at the same corner and clock) and `pnr`
+(the release flow). `make pnr` synthesizes the design, runs the
 release checks on the synthesized netlist, places and routes it under the stock
 OpenROAD flow scripts, and runs the release checks again on the routed netlist.
 The release checks are the equivalence check against the RTL, the top-level
