@@ -68,9 +68,36 @@ module cvt_lsu_issue
     return pmp;
   endfunction
 
-  function automatic line_be_t bytes_of(logic [LineOffW-1:0] first, logic [LineOffW:0] count);
-    return line_be_t'(((65'd1 << count) - 65'd1) << first);
-  endfunction
+
+  // the instruction fields that deep paths read are copied into local registers a cycle
+  // after allocation, which keeps the queue's output wiring off those paths. The line walker
+  // sees the allocation a cycle late for the same reason.
+  instr_t [LsuSlots-1:0] instr_q;
+  logic                  alloc_q;
+  tag_t                  alloc_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      instr_q      <= '0;
+      alloc_q      <= 1'b0;
+      alloc_slot_q <= '0;
+    end else begin
+      alloc_q      <= alloc_valid_i;
+      alloc_slot_q <= alloc_slot_i;
+      for (int s = 0; s < LsuSlots; s++) begin
+        instr_q[s]        <= '0;
+        instr_q[s].form   <= slot_instr_i[s].form;
+        instr_q[s].store  <= slot_instr_i[s].store;
+        instr_q[s].nf     <= slot_instr_i[s].nf;
+        instr_q[s].eew    <= slot_instr_i[s].eew;
+        instr_q[s].emul   <= slot_instr_i[s].emul;
+        instr_q[s].masked <= slot_instr_i[s].masked;
+        instr_q[s].evl    <= slot_instr_i[s].evl;
+        instr_q[s].vstart <= slot_instr_i[s].vstart;
+        instr_q[s].base   <= VaW'(slot_instr_i[s].base[PgOffW-1:0]);
+      end
+    end
+  end
 
   // per-slot fault limits
   logic      [LsuSlots-1:0] squash_q;
@@ -78,6 +105,7 @@ module cvt_lsu_issue
   logic      [LsuSlots-1:0] denied_q;
   elem_idx_t [LsuSlots-1:0] denied_k_q;
   evl_t      [LsuSlots-1:0] limit;
+  evl_t      [LsuSlots-1:0] limit_q;
   tag_mask_t                killed;
 
   always_comb begin
@@ -97,27 +125,27 @@ module cvt_lsu_issue
   end
 
   // result groups
-  logic      group_squash;
-  tag_t      group_squash_slot;
-  elem_idx_t group_squash_k;
-  logic      head_valid;
-  tag_t      head_slot;
-  tag_mask_t group_busy;
-  logic      head_drop;
+  logic                     group_squash;
+  tag_t                     group_squash_slot;
+  elem_idx_t                group_squash_k;
+  logic                     head_valid;
+  tag_t                     head_slot;
+  tag_mask_t                group_busy;
+  logic                     head_drop;
 
-  logic      [1:0] lead_valid;
-  elem_idx_t [1:0] lead_k;
-  logic      [1:0] lead_squash;
-  line_t     [1:0] lead_line;
-  logic      [1:0] lead_straddle;
-  line_t     [1:0] lead_line2;
+  logic      [         1:0] lead_valid;
+  elem_idx_t [         1:0] lead_k;
+  logic      [         1:0] lead_squash;
+  line_t     [         1:0] lead_line;
+  logic      [         1:0] lead_straddle;
+  line_t     [         1:0] lead_line2;
 
-  logic                elem_valid;
-  logic                elem_dead;
-  logic                elem_take;
-  lsu_req_t            elem_req;
-  logic [LineOffW-1:0] elem_first;
-  logic [LineOffW-1:0] elem_last;
+  logic                     elem_valid;
+  logic                     elem_dead;
+  logic                     elem_take;
+  lsu_req_t                 elem_req;
+  logic      [LineOffW-1:0] elem_first;
+  logic      [LineOffW-1:0] elem_last;
 
   cvt_lsu_issue_group #(
       .Cfg     (Cfg),
@@ -126,7 +154,7 @@ module cvt_lsu_issue
   ) u_group (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .slot_instr_i   (slot_instr_i),
+      .slot_instr_i   (instr_q),
       .result_valid_i (result_valid_i),
       .result_i       (result_i),
       .result_ready_o (result_ready_o),
@@ -136,7 +164,7 @@ module cvt_lsu_issue
       .head_valid_o   (head_valid),
       .head_slot_o    (head_slot),
       .busy_o         (group_busy),
-      .limit_i        (limit[head_slot]),
+      .limit_i        (limit_q[head_slot]),
       .drop_i         (head_drop),
       .lead_valid_o   (lead_valid),
       .lead_k_o       (lead_k),
@@ -161,29 +189,32 @@ module cvt_lsu_issue
   assign fault_ready_o = running_q && !record_q;
 
   // line walker
-  logic                walk_start;
-  logic                walk_lead;
-  logic                walk_ended;
-  logic                walk_emit_ok;
-  logic                walk_active;
-  tag_t                walk_slot;
-  logic                walk_finish;
-  logic                walk_dropped;
-  logic                walk_valid;
-  logic                walk_emit;
-  lsu_req_t            walk_req;
-  logic [LineOffW-1:0] walk_first;
-  logic [LineOffW-1:0] walk_last;
+  logic                    walk_start;
+  logic                    walk_start_ready;
+  logic                    walk_lead;
+  logic                    walk_ended;
+  logic                    walk_emit_ok;
+  logic                    walk_active;
+  tag_t                    walk_slot;
+  logic                    walk_finish;
+  logic                    walk_dropped;
+  logic                    walk_valid;
+  logic                    walk_emit;
+  lsu_req_t                walk_req;
+  logic     [LineOffW-1:0] walk_first;
+  logic     [LineOffW-1:0] walk_last;
 
   cvt_lsu_issue_line #(
       .instr_t(instr_t)
   ) u_line (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .alloc_valid_i  (alloc_valid_i),
-      .alloc_slot_i   (alloc_slot_i),
-      .slot_instr_i   (slot_instr_i),
+      .alloc_valid_i  (alloc_q),
+      .alloc_slot_i   (alloc_slot_q),
+      .slot_instr_i   (instr_q),
       .mask_i         (mask_i),
+      .head_valid_i   (head_valid),
+      .start_ready_o  (walk_start_ready),
       .start_i        (walk_start),
       .lead_i         (walk_lead),
       .lead_slot_i    (head_slot),
@@ -195,7 +226,7 @@ module cvt_lsu_issue
       .lead_line2_i   (lead_line2),
       .ended_i        (walk_ended),
       .killed_i       (killed[walk_slot]),
-      .limit_i        (limit[walk_slot]),
+      .limit_i        (limit),
       .emit_ok_i      (walk_emit_ok),
       .active_o       (walk_active),
       .slot_o         (walk_slot),
@@ -213,7 +244,7 @@ module cvt_lsu_issue
   logic      head_line;
   logic      head_ours;
 
-  assign head_line = slot_instr_i[head_slot].form == FormUnit;
+  assign head_line = instr_q[head_slot].form == FormUnit;
   assign head_ours = walk_active && (walk_slot == head_slot);
 
   always_comb begin
@@ -228,7 +259,7 @@ module cvt_lsu_issue
           walk_lead = 1'b1;
           head_drop = 1'b1;
         end else if (!started_q[head_slot]) begin
-          if (!walk_active || walk_finish) begin
+          if (!walk_active || (walk_finish && walk_start_ready)) begin
             walk_start = 1'b1;
             walk_lead  = 1'b1;
             head_drop  = 1'b1;
@@ -246,56 +277,53 @@ module cvt_lsu_issue
                     || (record_q && record_data_q.tag == walk_slot);
 
   // issue stages
-  logic     i1_q;
-  stage_t   i1_data_q;
-  pmp_req_t pmp_q;
-  logic     i2_q;
-  stage_t   i2_data_q;
-  logic     i2_fresh_q;
-  logic     i2_deny_q;
-  logic     out_q;
-  lsu_req_t out_data_q;
-  logic     replay_q;
-  stage_t   replay_data_q;
-  logic [MaxParts-1:0] replay_parts_q;
-  line_be_t replay_be_q;
-  logic     held_q;
-  stage_t   held_data_q;
+  logic                      i1_q;
+  stage_t                    i1_data_q;
+  pmp_req_t                  pmp_q;
+  logic                      i2_q;
+  stage_t                    i2_data_q;
+  logic                      i2_fresh_q;
+  logic                      i2_deny_q;
+  logic                      out_q;
+  lsu_req_t                  out_data_q;
+  logic                      replay_q;
+  stage_t                    replay_data_q;
+  logic     [  MaxParts-1:0] replay_parts_q;
+  line_be_t                  replay_be_q;
+  logic                      held_q;
+  stage_t                    held_data_q;
 
-  logic [MaxLids-1:0] lid_free_q;
-  logic [SegCreditW-1:0] credit_q;
-
-  // a masked line instruction starts only after its mask has arrived
-  // (checked below; the mask itself is read by the line walker)
+  logic     [   MaxLids-1:0] lid_free_q;
+  logic     [SegCreditW-1:0] credit_q;
 
   // stage 2 decision
-  evl_t   i2_limit;
-  logic   i2_deny;
-  logic   i2_drop;
-  logic   i2_fault;
-  logic   i2_replay;
-  logic   i2_above;
-  logic   i2_send;
-  logic   i2_leave;
-  logic   out_free;
-  logic   lid_any;
-  lid_t   lid_pick;
-  logic   credit_any;
-  logic   need_credit;
+  evl_t                      i2_limit;
+  logic                      i2_deny;
+  logic                      i2_drop;
+  logic                      i2_fault;
+  logic                      i2_replay;
+  logic                      i2_above;
+  logic                      i2_send;
+  logic                      i2_leave;
+  logic                      out_free;
+  logic                      lid_any;
+  lid_t                      lid_pick;
+  logic                      credit_any;
+  logic                      need_credit;
 
-  assign i2_limit    = limit[i2_data_q.req.slot];
-  assign i2_deny     = i2_fresh_q ? pmp_deny_i : i2_deny_q;
+  assign i2_limit = limit[i2_data_q.req.slot];
+  assign i2_deny = i2_fresh_q ? pmp_deny_i : i2_deny_q;
   assign i2_drop     = i2_q && (killed[i2_data_q.req.slot]
                               || evl_t'(i2_data_q.req.first_k) >= i2_limit);
-  assign i2_above    = evl_t'(i2_data_q.k_last) >= i2_limit;
-  assign i2_fault    = i2_q && !i2_drop && i2_deny && !i2_data_q.multi;
-  assign i2_replay   = i2_q && !i2_drop && (i2_deny || i2_above) && i2_data_q.multi;
-  assign out_free    = !out_q || req_ready_i;
+  assign i2_above = evl_t'(i2_data_q.k_last) >= i2_limit;
+  assign i2_fault = i2_q && !i2_drop && i2_deny && !i2_data_q.multi;
+  assign i2_replay = i2_q && !i2_drop && (i2_deny || i2_above) && i2_data_q.multi;
+  assign out_free = !out_q || req_ready_i;
   assign need_credit = !i2_data_q.req.store && (i2_data_q.req.kind == ReqSeg);
-  assign credit_any  = credit_q != '0;
+  assign credit_any = credit_q != '0;
   assign i2_send     = i2_q && !i2_drop && !i2_deny && !i2_above && out_free
                      && (i2_data_q.req.store || lid_any) && (!need_credit || credit_any);
-  assign i2_leave    = i2_drop || i2_fault || i2_replay || i2_send;
+  assign i2_leave = i2_drop || i2_fault || i2_replay || i2_send;
 
   always_comb begin
     lid_any  = 1'b0;
@@ -326,88 +354,53 @@ module cvt_lsu_issue
   assign build_ok   = i1_load_ok && !replay_q && !held_q;
 
   // replay: one field part at a time, in field order
-  // an instruction is read a few fields at a time
-  // verilator lint_off UNUSEDSIGNAL
-  instr_t              replay_instr;
-  // verilator lint_on UNUSEDSIGNAL
-  stage_t              replay_part;
-  logic [MaxParts-1:0] replay_parts_next;
-  line_be_t            replay_be_next;
-  logic                replay_empty;
-  elem_idx_t           replay_k;
+  stage_t                   replay_part;
+  logic     [ MaxParts-1:0] replay_parts_next;
+  line_be_t                 replay_be_next;
+  logic                     replay_left;
+  lsu_req_t                 replay_req;
+  logic     [ LineOffW-1:0] replay_first;
+  logic     [ LineOffW-1:0] replay_last;
+  logic     [PmpCountW-1:0] replay_count;
 
-  assign replay_instr = slot_instr_i[replay_data_q.req.slot];
+  cvt_lsu_issue_replay u_replay (
+      .req_i  (replay_data_q.req),
+      .parts_i(replay_parts_q),
+      .be_i   (replay_be_q),
+      .eew_i  (instr_q[replay_data_q.req.slot].eew),
+      .req_o  (replay_req),
+      .first_o(replay_first),
+      .last_o (replay_last),
+      .count_o(replay_count),
+      .parts_o(replay_parts_next),
+      .be_o   (replay_be_next)
+  );
 
   always_comb begin
-    logic [LineOffW-1:0] first;
-    logic [LineOffW:0]   count;
-    logic [LineOffW:0]   room;
-    logic [2:0]          skip;
-    logic [$clog2(MaxParts)-1:0] pick;
-    grp_off_t            x_first;
-
     replay_part       = replay_data_q;
-    replay_parts_next = replay_parts_q;
-    replay_be_next    = replay_be_q;
-    replay_k          = '0;
-    first             = '0;
-    count             = '0;
-    pick              = '0;
-    x_first           = '0;
-    skip              = '0;
-
-    if (replay_data_q.req.kind == ReqElem) begin
-      for (int p = MaxParts - 1; p >= 0; p--) begin
-        if (replay_parts_q[p]) begin
-          pick = ($clog2(MaxParts))'(p);
-        end
-      end
-      replay_part.req.part = '0;
-      replay_part.req.part[0] = replay_data_q.req.part[pick];
-      first = replay_data_q.req.part[pick].off;
-      skip  = replay_data_q.req.part[pick].skip;
-      replay_k = replay_data_q.req.part[pick].k;
-      replay_parts_next[pick] = 1'b0;
-    end else begin
-      for (int j = LineBytes - 1; j >= 0; j--) begin
-        if (replay_be_q[j]) begin
-          first = LineOffW'(j);
-        end
-      end
-      x_first  = replay_data_q.req.grp_off + grp_off_t'(first);
-      skip     = 3'(x_first) & ((3'd1 << replay_instr.eew) - 3'd1);
-      replay_k = elem_idx_t'(x_first >>> replay_instr.eew);
-    end
-
-    room  = (LineOffW + 1)'(LineBytes) - (LineOffW + 1)'(first);
-    count = (LineOffW + 1)'(4'd1 << replay_instr.eew) - (LineOffW + 1)'(skip);
-    if (room < count) begin
-      count = room;
-    end
-    replay_part.req.be = bytes_of(first, count);
-    replay_part.first  = first;
-    replay_part.last   = first + LineOffW'(count - 1'b1);
-    if (replay_data_q.req.kind != ReqElem) begin
-      replay_be_next = replay_be_q & ~replay_part.req.be;
-      replay_part.req.be = replay_part.req.be & replay_be_q;
-    end
-    replay_empty = (replay_data_q.req.kind == ReqElem) ? (replay_parts_next == '0) :
-        (replay_be_next == '0);
+    replay_part.req   = replay_req;
+    replay_part.first = replay_first;
+    replay_part.last  = replay_last;
   end
 
-  assign replay_stop = replay_q && (killed[replay_data_q.req.slot]
-                                 || evl_t'(replay_k) >= limit[replay_data_q.req.slot]
+  // a replay ends a cycle after its last part, which keeps the part search off the control path
+  assign replay_left = (replay_data_q.req.kind == ReqElem) ? (replay_parts_q != '0) :
+      (replay_be_q != '0);
+
+  assign replay_stop = replay_q && (killed[replay_data_q.req.slot] || !replay_left
                                  || (i2_fault && i2_data_q.req.slot == replay_data_q.req.slot));
   assign replay_take = replay_q && !replay_stop && i1_load_ok;
-  assign held_take   = !replay_q && held_q && i1_load_ok;
+  assign held_take = !replay_q && held_q && i1_load_ok;
 
   // builder
   tag_t build_slot;
-  assign build_slot    = walk_active ? walk_slot : head_slot;
+  assign build_slot = walk_active ? walk_slot : head_slot;
   assign build_slot_ok = build_ok && ord_clear_i[build_slot];
-  assign walk_emit_ok  = build_slot_ok;
+  assign walk_emit_ok = build_slot_ok;
   assign elem_take     = build_slot_ok && !walk_active && head_valid && !head_line
                        && !killed[head_slot] && elem_valid;
+
+  pmp_req_t i1_pmp_next;
 
   always_comb begin
     i1_load = 1'b0;
@@ -419,87 +412,50 @@ module cvt_lsu_issue
       i1_load = 1'b1;
       i1_next = held_data_q;
     end else if (walk_emit) begin
-      i1_load         = 1'b1;
-      i1_next.req     = walk_req;
-      i1_next.first   = walk_first;
-      i1_next.last    = walk_last;
+      i1_load       = 1'b1;
+      i1_next.req   = walk_req;
+      i1_next.first = walk_first;
+      i1_next.last  = walk_last;
     end else if (elem_take) begin
-      i1_load         = 1'b1;
-      i1_next.req     = elem_req;
-      i1_next.first   = elem_first;
-      i1_next.last    = elem_last;
+      i1_load       = 1'b1;
+      i1_next.req   = elem_req;
+      i1_next.first = elem_first;
+      i1_next.last  = elem_last;
+    end
+
+    // a replay part knows its byte count, which keeps two adders off its check
+    i1_pmp_next = pmp_of(i1_next.req.line, i1_next.first, i1_next.last, i1_next.req.store);
+    if (replay_take) begin
+      i1_pmp_next.count = replay_count;
     end
   end
 
   // request completion between stage 1 and stage 2
-  // an instruction is read a few fields at a time
-  // verilator lint_off UNUSEDSIGNAL
-  instr_t i1_instr;
-  // verilator lint_on UNUSEDSIGNAL
-  stage_t i2_next;
+  stage_t    i2_next;
+  lsu_req_t  i2_next_req;
+  elem_idx_t i2_next_k_last;
+  logic      i2_next_multi;
 
-  assign i1_instr = slot_instr_i[i1_data_q.req.slot];
+  cvt_lsu_issue_complete u_complete (
+      .req_i   (i1_data_q.req),
+      .first_i (i1_data_q.first),
+      .last_i  (i1_data_q.last),
+      .nf_i    (instr_q[i1_data_q.req.slot].nf),
+      .eew_i   (instr_q[i1_data_q.req.slot].eew),
+      .emul_i  (instr_q[i1_data_q.req.slot].emul),
+      .req_o   (i2_next_req),
+      .k_last_o(i2_next_k_last),
+      .multi_o (i2_next_multi)
+  );
 
   always_comb begin
-    grp_off_t  x_first;
-    grp_off_t  x_last;
-    elem_idx_t k_first;
-    elem_idx_t seg_first;
-    elem_idx_t seg_last;
-    logic [2:0] skip;
-    logic [5:0] row_first;
-    logic [5:0] row_last;
-    logic [2:0] emul_mask;
-
-    i2_next   = i1_data_q;
-    emul_mask = (3'd1 << i1_instr.emul) - 3'd1;
-    x_first   = i1_data_q.req.grp_off + grp_off_t'(i1_data_q.first);
-    x_last    = i1_data_q.req.grp_off + grp_off_t'(i1_data_q.last);
-    k_first   = elem_idx_t'(x_first >>> i1_instr.eew);
-    skip      = 3'(x_first) & ((3'd1 << i1_instr.eew) - 3'd1);
-    seg_first = field_seg(k_first, i1_instr.nf);
-    seg_last  = field_seg(elem_idx_t'(x_last >>> i1_instr.eew), i1_instr.nf);
-    row_first = 6'((12'(seg_first) << i1_instr.eew) >> LineOffW);
-    row_last  = 6'((12'(seg_last) << i1_instr.eew) >> LineOffW);
-
-    if (i1_data_q.req.kind == ReqElem) begin
-      i2_next.req.first_k     = i1_data_q.req.part[0].k;
-      i2_next.req.first_part2 = i1_data_q.req.part[0].skip != '0;
-      i2_next.multi           = i1_data_q.req.part[1].valid;
-      i2_next.k_last          = i1_data_q.req.part[0].k;
-      i2_next.req.rows        = '0;
-      for (int p = 0; p < MaxParts; p++) begin
-        if (i1_data_q.req.part[p].valid) begin
-          i2_next.k_last = i1_data_q.req.part[p].k;
-          i2_next.req.rows[3'((3'(i1_data_q.req.part[p].field) << i1_instr.emul)
-                             + 3'((12'(i1_data_q.req.part[p].seg) << i1_instr.eew) >> LineOffW))]
-              = 1'b1;
-        end
-      end
-    end else begin
-      i2_next.req.first_k     = k_first;
-      i2_next.req.first_part2 = skip != '0;
-      i2_next.k_last          = elem_idx_t'(x_last >>> i1_instr.eew);
-      i2_next.multi           = i2_next.k_last != k_first;
-      i2_next.req.rows        = '0;
-      for (int r = 0; r < GroupRegs; r++) begin
-        if ((3'(r) >> i1_instr.emul) <= i1_instr.nf
-            && (6'(3'(r) & emul_mask) == row_first || 6'(3'(r) & emul_mask) == row_last)) begin
-          i2_next.req.rows[r] = 1'b1;
-        end
-      end
-      if (i1_data_q.req.kind == ReqSeg) begin
-        i2_next.req.part[0].valid = 1'b1;
-        i2_next.req.part[0].off   = i1_data_q.first;
-        i2_next.req.part[0].skip  = skip;
-        i2_next.req.part[0].seg   = seg_first;
-        i2_next.req.part[0].field = 3'(k_first - seg_first * (elem_idx_t'(i1_instr.nf) + elem_idx_t'(1)));
-        i2_next.req.part[0].k     = k_first;
-      end
-    end
+    i2_next        = i1_data_q;
+    i2_next.req    = i2_next_req;
+    i2_next.k_last = i2_next_k_last;
+    i2_next.multi  = i2_next_multi;
   end
 
-  // rows closed by a request that leaves: every row below its first segment
+  // rows below the first segment of a request that leaves
   // an instruction is read a few fields at a time
   // verilator lint_off UNUSEDSIGNAL
   instr_t out_instr;
@@ -507,11 +463,11 @@ module cvt_lsu_issue
   rows_t  out_below;
   logic   out_fire;
 
-  assign out_instr = slot_instr_i[out_data_q.slot];
+  assign out_instr = instr_q[out_data_q.slot];
   assign out_fire  = out_q && req_ready_i;
 
   always_comb begin
-    elem_idx_t  seg;
+    elem_idx_t seg;
     logic [5:0] row_start;
     logic [2:0] emul_mask;
     seg       = (out_data_q.kind == ReqLine) ? out_data_q.first_k : out_data_q.part[0].seg;
@@ -550,15 +506,16 @@ module cvt_lsu_issue
   assign record_pass = record_q && !in_issue[record_data_q.tag];
 
   // state
-  logic       rec_valid_q;
-  fault_t     rec_q;
-  logic       iss_fault_valid_q;
-  lsu_fault_t iss_fault_q;
-  rows_t [LsuSlots-1:0] rows_closed_q;
+  logic                      rec_valid_q;
+  fault_t                    rec_q;
+  logic                      iss_fault_valid_q;
+  lsu_fault_t                iss_fault_q;
+  rows_t      [LsuSlots-1:0] rows_closed_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       running_q         <= 1'b0;
+      limit_q           <= '1;
       record_q          <= 1'b0;
       record_data_q     <= '0;
       rec_valid_q       <= 1'b0;
@@ -590,6 +547,7 @@ module cvt_lsu_issue
       iss_fault_q       <= '0;
     end else begin
       running_q <= 1'b1;
+      limit_q   <= limit;
 
       // records
       if (fault_valid_i && fault_ready_o) begin
@@ -598,9 +556,9 @@ module cvt_lsu_issue
       end
       rec_valid_q <= record_pass;
       if (record_pass) begin
-        record_q                            <= 1'b0;
-        rec_q                               <= record_data_q;
-        rows_closed_q[record_data_q.tag]    <= '1;
+        record_q                         <= 1'b0;
+        rec_q                            <= record_data_q;
+        rows_closed_q[record_data_q.tag] <= '1;
       end
 
       // fault limits
@@ -622,7 +580,7 @@ module cvt_lsu_issue
       if (i1_load) begin
         i1_q      <= 1'b1;
         i1_data_q <= i1_next;
-        pmp_q     <= pmp_of(i1_next.req.line, i1_next.first, i1_next.last, i1_next.req.store);
+        pmp_q     <= i1_pmp_next;
       end else if (i1_to_i2 || i1_to_held) begin
         i1_q <= 1'b0;
       end
@@ -641,9 +599,9 @@ module cvt_lsu_issue
 
       // output
       if (i2_send) begin
-        out_q               <= 1'b1;
-        out_data_q          <= i2_data_q.req;
-        out_data_q.lid      <= i2_data_q.req.store ? '0 : lid_pick;
+        out_q          <= 1'b1;
+        out_data_q     <= i2_data_q.req;
+        out_data_q.lid <= i2_data_q.req.store ? '0 : lid_pick;
       end else if (out_fire) begin
         out_q <= 1'b0;
       end
@@ -662,9 +620,6 @@ module cvt_lsu_issue
       end else if (replay_take) begin
         replay_parts_q <= replay_parts_next;
         replay_be_q    <= replay_be_next;
-        if (replay_empty) begin
-          replay_q <= 1'b0;
-        end
       end
       if (i1_to_held) begin
         held_q      <= 1'b1;
@@ -675,7 +630,7 @@ module cvt_lsu_issue
 
       // identifiers and credits
       lid_free_q <= (lid_free_q & ~((i2_send && !i2_data_q.req.store) ?
-                                    (MaxLids'(1) << lid_pick) : '0)) | lid_free_i;
+                                    ({{(MaxLids - 1){1'b0}}, 1'b1} << lid_pick) : '0)) | lid_free_i;
       credit_q <= credit_q - SegCreditW'(i2_send && need_credit) + SegCreditW'(seg_credit_ret_i);
 
       // faults found here
@@ -721,10 +676,10 @@ module cvt_lsu_issue
 `ifndef SYNTHESIS
   // disable iff on the asynchronous reset is not a synchronous use of it
   // verilator lint_off SYNCASYNCNET
-  tag_mask_t            order_seen_q;
-  rows_t [LsuSlots-1:0] rows_past_q;
-  logic                 alloc_past_q;
-  tag_t                 alloc_slot_past_q;
+  tag_mask_t                order_seen_q;
+  rows_t     [LsuSlots-1:0] rows_past_q;
+  logic                     alloc_past_q;
+  tag_t                     alloc_slot_past_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -745,10 +700,11 @@ module cvt_lsu_issue
 
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o));
+                   req_valid_o && !req_ready_i |=> req_valid_o && $stable(
+      req_o
+  ));
   a_req_ordered :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_o |-> order_seen_q[req_o.slot]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> order_seen_q[req_o.slot]);
   a_req_below_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    i2_send |-> evl_t'(i2_data_q.k_last) < i2_limit);
@@ -777,7 +733,9 @@ module cvt_lsu_issue
                    rec_valid_o |-> rows_closed_o[rec_o.tag] == '1);
   a_fault_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   fault_valid_i && !fault_ready_o |=> fault_valid_i && $stable(fault_i));
+                   fault_valid_i && !fault_ready_o |=> fault_valid_i && $stable(
+      fault_i
+  ));
 
   for (genvar s = 0; s < LsuSlots; s++) begin : g_rows
     a_rows_monotonic :

@@ -22,8 +22,8 @@ module cvt_lsu_issue_group
     output logic      head_valid_o,
     output tag_t      head_slot_o,
     output tag_mask_t busy_o,
-    input  evl_t limit_i,
-    input  logic drop_i,
+    input  evl_t      limit_i,
+    input  logic      drop_i,
 
     output logic      [1:0] lead_valid_o,
     output elem_idx_t [1:0] lead_k_o,
@@ -32,12 +32,12 @@ module cvt_lsu_issue_group
     output logic      [1:0] lead_straddle_o,
     output line_t     [1:0] lead_line2_o,
 
-    output logic                elem_valid_o,
-    output logic                elem_dead_o,
-    input  logic                elem_take_i,
-    output lsu_req_t            elem_req_o,
-    output logic [LineOffW-1:0] elem_first_o,
-    output logic [LineOffW-1:0] elem_last_o
+    output logic                    elem_valid_o,
+    output logic                    elem_dead_o,
+    input  logic                    elem_take_i,
+    output lsu_req_t                elem_req_o,
+    output logic     [LineOffW-1:0] elem_first_o,
+    output logic     [LineOffW-1:0] elem_last_o
 );
 
   localparam int unsigned Lanes = NumLanes;
@@ -54,47 +54,46 @@ module cvt_lsu_issue_group
     line_t               line1;
     line_t               line2;
     elem_idx_t           seg;
-    logic [2:0]          field;
   } lane_t;
 
   typedef struct packed {
-    tag_t                    tag;
-    count_t                  count;
-    logic                    half;
-    lane_t [Lanes-1:0]       lane;
-    logic [Lanes-1:0]        link1;
-    logic [Lanes-1:0]        link2;
+    tag_t              tag;
+    logic              store;
+    logic              coalesce;
+    logic [2:0]        nf;
+    logic [1:0]        eew;
+    count_t            count;
+    logic              half;
+    lane_t [Lanes-1:0] lane;
+    logic [Lanes-1:0]  link1;
+    logic [Lanes-1:0]  link2;
   } group_t;
 
   // intake: compaction and per-lane precompute
   // an instruction is read a few fields at a time
   // verilator lint_off UNUSEDSIGNAL
-  instr_t                  in_instr;
+  instr_t             in_instr;
   // verilator lint_on UNUSEDSIGNAL
-  group_t                  in_group;
-  lane_t     [Lanes-1:0]   in_raw;
-  count_t    [Lanes-1:0]   in_pos;
-  logic                    in_coalesce;
-  count_t                  in_running;
-  logic                    in_fire;
+  group_t             in_group;
+  lane_t  [Lanes-1:0] in_raw;
+  count_t [Lanes-1:0] in_pos;
+  count_t             in_running;
+  logic               in_fire;
 
-  assign in_instr    = slot_instr_i[result_i.tag];
-  assign in_coalesce = (in_instr.form == FormIdxUnord) && (in_instr.nf == 3'd0);
+  assign in_instr = slot_instr_i[result_i.tag];
 
   always_comb begin
     for (int j = 0; j < Lanes; j++) begin
-      in_raw[j].k        = result_i.lane[j].idx;
-      in_raw[j].squash   = result_i.lane[j].squash;
-      in_raw[j].off      = result_i.lane[j].pa[LineOffW-1:0];
+      in_raw[j].k = result_i.lane[j].idx;
+      in_raw[j].squash = result_i.lane[j].squash;
+      in_raw[j].off = result_i.lane[j].pa[LineOffW-1:0];
       in_raw[j].split    = (7'(result_i.lane[j].pa[LineOffW-1:0]) + (7'd1 << in_instr.eew))
                          > 7'(LineBytes);
       in_raw[j].straddle = result_i.lane[j].straddle;
-      in_raw[j].line1    = result_i.lane[j].pa[PaW-1:LineOffW];
+      in_raw[j].line1 = result_i.lane[j].pa[PaW-1:LineOffW];
       in_raw[j].line2    = result_i.lane[j].straddle ? result_i.lane[j].pa2[PaW-1:LineOffW] :
           {result_i.lane[j].pa[PaW-1:PgOffW], result_i.lane[j].pa[PgOffW-1:LineOffW] + 6'd1};
-      in_raw[j].seg      = field_seg(result_i.lane[j].idx, in_instr.nf);
-      in_raw[j].field    = 3'(result_i.lane[j].idx
-                              - in_raw[j].seg * (elem_idx_t'(in_instr.nf) + elem_idx_t'(1)));
+      in_raw[j].seg = field_seg(result_i.lane[j].idx, in_instr.nf);
     end
 
     in_running = '0;
@@ -103,9 +102,13 @@ module cvt_lsu_issue_group
       in_running = in_running + count_t'(result_i.lane[j].valid);
     end
 
-    in_group       = '0;
-    in_group.tag   = result_i.tag;
-    in_group.count = in_running;
+    in_group          = '0;
+    in_group.tag      = result_i.tag;
+    in_group.store    = in_instr.store;
+    in_group.coalesce = (in_instr.form == FormIdxUnord) && (in_instr.nf == 3'd0);
+    in_group.eew      = in_instr.eew;
+    in_group.nf       = in_instr.nf;
+    in_group.count    = in_running;
     for (int m = 0; m < Lanes; m++) begin
       for (int j = m; j < Lanes; j++) begin
         if (result_i.lane[j].valid && in_pos[j] == count_t'(m)) begin
@@ -114,14 +117,13 @@ module cvt_lsu_issue_group
       end
     end
 
-    // links between neighbouring parts that may share a request
+    // neighbouring parts in one line. The segment rule is applied when the request is built,
+    // which keeps the segment multiply off the line compares.
     for (int m = 0; m + 1 < Lanes; m++) begin
-      logic rule;
-      rule = in_coalesce || (in_group.lane[m].seg == in_group.lane[m+1].seg);
       in_group.link1[m] = !in_group.lane[m].split
-                        && (in_group.lane[m].line1 == in_group.lane[m+1].line1) && rule;
+                        && (in_group.lane[m].line1 == in_group.lane[m+1].line1);
       in_group.link2[m] = in_group.lane[m].split
-                        && (in_group.lane[m].line2 == in_group.lane[m+1].line1) && rule;
+                        && (in_group.lane[m].line2 == in_group.lane[m+1].line1);
     end
   end
 
@@ -173,27 +175,24 @@ module cvt_lsu_issue_group
   end
 
   // element request from the head lanes
-  // an instruction is read a few fields at a time
-  // verilator lint_off UNUSEDSIGNAL
-  instr_t                          head_instr;
-  // verilator lint_on UNUSEDSIGNAL
-  logic           [     Lanes-1:0] chain;
-  logic                            chain_run;
-  count_t                          taken;
-  count_t                          shift;
-  logic                            next_half;
-  logic                            done_after;
-  count_t                          limit_parts;
-  logic           [LineOffW:0]     part_len  [Lanes];
-  logic           [LineBytes-1:0]  part_bytes[Lanes];
-  logic           [           3:0] field_bytes;
+  logic   [    Lanes-1:0] chain;
+  logic                   chain_run;
+  count_t                 taken;
+  count_t                 shift;
+  logic                   next_half;
+  logic                   done_after;
+  count_t                 limit_parts;
+  logic                   head_coalesce;
+  logic   [   LineOffW:0] part_len      [Lanes];
+  logic   [LineBytes-1:0] part_bytes    [Lanes];
+  logic   [          3:0] field_bytes;
 
-  assign head_instr  = slot_instr_i[head_q.tag];
-  assign field_bytes = 4'd1 << head_instr.eew;
-  assign limit_parts = ((head_instr.form == FormIdxUnord) && (head_instr.nf == 3'd0)) ?
-      count_t'(Cfg.coalesce) : count_t'(MaxParts);
+  assign field_bytes = 4'd1 << head_q.eew;
+  assign head_coalesce = head_q.coalesce;
+  assign limit_parts = head_coalesce ? count_t'(Cfg.coalesce) : count_t'(MaxParts);
 
-  assign elem_dead_o  = head_valid_q && ((head_q.count == '0) || (evl_t'(head_q.lane[0].k) >= limit_i));
+  assign elem_dead_o  = head_valid_q && ((head_q.count == '0) || (evl_t'(head_q.lane[0].k) >= limit_i)
+                                      || head_q.lane[0].squash);
   assign elem_valid_o = head_valid_q && !elem_dead_o;
 
   always_comb begin
@@ -201,9 +200,10 @@ module cvt_lsu_issue_group
     chain[0]  = chain_run;
     for (int m = 1; m < Lanes; m++) begin
       chain_run = chain_run && (count_t'(m) < head_q.count) && (count_t'(m) < limit_parts)
-                && (evl_t'(head_q.lane[m].k) < limit_i)
+                && (evl_t'(head_q.lane[m].k) < limit_i) && !head_q.lane[m].squash
+                && (head_coalesce || head_q.lane[m].seg == head_q.lane[m-1].seg)
                 && ((m == 1 && head_q.half) ? head_q.link2[0] : head_q.link1[m-1]);
-      chain[m]  = chain_run;
+      chain[m] = chain_run;
     end
 
     taken = '0;
@@ -215,7 +215,7 @@ module cvt_lsu_issue_group
     if (taken == count_t'(1) && head_q.half) begin
       shift     = count_t'(1);
       next_half = 1'b0;
-    end else if (head_q.lane[(taken == '0) ? '0 : taken - count_t'(1)].split) begin
+    end else if (head_q.lane[3'((taken=='0)?'0 : taken-count_t'(1))].split) begin
       shift     = taken - count_t'(1);
       next_half = 1'b1;
     end else begin
@@ -228,16 +228,17 @@ module cvt_lsu_issue_group
   always_comb begin
     elem_req_o       = '0;
     elem_req_o.slot  = head_q.tag;
-    elem_req_o.store = head_instr.store;
+    elem_req_o.store = head_q.store;
     elem_req_o.kind  = ReqElem;
     elem_req_o.line  = head_q.half ? head_q.lane[0].line2 : head_q.lane[0].line1;
     for (int m = 0; m < Lanes; m++) begin
       elem_req_o.part[m].valid = chain[m];
-      elem_req_o.part[m].k     = head_q.lane[m].k;
-      elem_req_o.part[m].seg   = head_q.lane[m].seg;
-      elem_req_o.part[m].field = head_q.lane[m].field;
-      elem_req_o.part[m].off   = head_q.lane[m].off;
-      elem_req_o.part[m].skip  = '0;
+      elem_req_o.part[m].k = head_q.lane[m].k;
+      elem_req_o.part[m].seg = head_q.lane[m].seg;
+      elem_req_o.part[m].field = 3'(head_q.lane[m].k
+                                    - head_q.lane[m].seg * (elem_idx_t'(head_q.nf) + elem_idx_t'(1)));
+      elem_req_o.part[m].off = head_q.lane[m].off;
+      elem_req_o.part[m].skip = '0;
     end
     if (head_q.half) begin
       elem_req_o.part[0].off  = '0;
@@ -255,20 +256,13 @@ module cvt_lsu_issue_group
         elem_req_o.be = elem_req_o.be | part_bytes[m];
       end
     end
-
-    elem_first_o = '0;
-    elem_last_o  = '0;
-    for (int j = LineBytes - 1; j >= 0; j--) begin
-      if (elem_req_o.be[j]) begin
-        elem_first_o = LineOffW'(j);
-      end
-    end
-    for (int j = 0; j < LineBytes; j++) begin
-      if (elem_req_o.be[j]) begin
-        elem_last_o = LineOffW'(j);
-      end
-    end
   end
+
+  cvt_lsu_issue_ends u_ends (
+      .be_i   (elem_req_o.be),
+      .first_o(elem_first_o),
+      .last_o (elem_last_o)
+  );
 
   // group advance
   group_t head_shifted;
@@ -335,7 +329,9 @@ module cvt_lsu_issue_group
   // verilator lint_off SYNCASYNCNET
   a_result_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   result_valid_i && !result_ready_o |=> result_valid_i && $stable(result_i));
+                   result_valid_i && !result_ready_o |=> result_valid_i && $stable(
+      result_i
+  ));
   a_take_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) elem_take_i |-> elem_valid_o);
   a_take_progress :

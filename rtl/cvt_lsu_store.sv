@@ -51,7 +51,7 @@ module cvt_lsu_store
   typedef logic [WordBits-1:0] word_t;
   typedef logic [NumWords-1:0][WordBits-1:0] words_t;
 
-  // one field or field part to place: its source word and byte and its line bytes
+  // one field or field part to place
   typedef struct packed {
     logic                valid;
     logic [LineOffW-1:0] off;
@@ -69,7 +69,7 @@ module cvt_lsu_store
     lid_t       lid;
   } out_entry_t;
 
-  // segment and field of the field t places after a field of field number zero
+  // segment step and field number of the field t places after field zero
   function automatic logic [2*StepW-1:0] seg_step(logic [StepW-1:0] t, logic [2:0] nf);
     logic [  StepW-1:0] fields;
     logic [  StepW-1:0] wraps;
@@ -95,7 +95,7 @@ module cvt_lsu_store
     end
   end
 
-  // request stage: holds one request and sends one pass a cycle
+  // request stage, one pass a cycle
   logic                       s1_valid_q;
   lsu_req_t                   s1_req_q;
   logic                       s1_first_q;
@@ -143,7 +143,7 @@ module cvt_lsu_store
   rows_t                      line_lo;
   rows_t                      line_hi;
 
-  // output queue; entry 0 is the memory request
+  // output queue, entry 0 drives the memory port
   out_entry_t [ OutDepth-1:0] out_q;
   logic       [ OutDepth-1:0] out_valid_q;
   logic       [ OutDepth-1:0] out_open_q;
@@ -151,6 +151,9 @@ module cvt_lsu_store
   logic       [OutCountW-1:0] out_count;
   logic                       out_pop;
   logic                       out_drop;
+  logic                       out_push;
+  logic                       bypass;
+  logic                       bypass_take;
   logic                       head_killed;
   line_data_t                 packed_data;
 
@@ -208,11 +211,9 @@ module cvt_lsu_store
       size_t                  room;
       logic  [ WordBytes-1:0] run;
       group_byte = GroupByteW'(place[s].seg) << s1_eew_q;
-      row = RegIdxW'(RegIdxW'(place[s].field) << s1_emul_q) +
-          RegIdxW'(group_byte[GroupByteW-1:LineOffW]);
+      row = (place[s].field << s1_emul_q) + RegIdxW'(group_byte[GroupByteW-1:LineOffW]);
       pass_word[s] = {row, group_byte[LineOffW-1:ByteIdxW]};
-      pass_rot[s] = group_byte[ByteIdxW-1:0] + ByteIdxW'(place[s].skip) -
-          place[s].off[ByteIdxW-1:0];
+      pass_rot[s] = group_byte[ByteIdxW-1:0] + place[s].skip - place[s].off[ByteIdxW-1:0];
       size = (size_t'(1) << s1_eew_q) - size_t'(place[s].skip);
       room = size_t'(7'(LineBytes) - 7'(place[s].off));
       if ((7'(LineBytes) - 7'(place[s].off)) < 7'(size)) begin
@@ -253,6 +254,8 @@ module cvt_lsu_store
   // pass control
   assign s1_rows_ok = !s1_req_q.store || s1_killed ||
       ((s1_req_q.rows & ~sd_rows_i[s1_req_q.slot]) == '0);
+  // A new entry is taken only if the queue has room without this cycle's pop, so the memory
+  // port's ready never reaches the buffer read enables.
   assign s1_credit = !s1_first_q ||
       (out_count + OutCountW'(s2_valid_q && s2_first_q) < OutCountW'(OutDepth));
   assign s1_issue = s1_valid_q && s1_rows_ok && s1_credit;
@@ -375,18 +378,35 @@ module cvt_lsu_store
     end
   end
 
+  // A one-pass line is offered straight from the pack stage while the queue is empty, and
+  // is queued only if it is not taken. This saves a cycle of load and store latency.
+  assign bypass = s2_valid_q && s2_first_q && s2_last_q && (out_count == '0) &&
+      !slot_i[s2_slot_q].killed;
+  assign bypass_take = bypass && mem_req_ready_i;
+
+  // A killed request is dropped only at the head, one a cycle, because the drop port reports
+  // one load identifier a cycle.
   assign head_killed = slot_i[out_q[0].slot].killed;
-  assign mem_req_valid_o = out_valid_q[0] && (out_offered_q || !head_killed);
+  assign mem_req_valid_o = bypass || (out_valid_q[0] && (out_offered_q || !head_killed));
   assign out_drop = out_valid_q[0] && !out_offered_q && head_killed;
-  assign out_pop = (mem_req_valid_o && mem_req_ready_i) || out_drop;
+  assign out_pop = (out_valid_q[0] && mem_req_valid_o && mem_req_ready_i) || out_drop;
+  assign out_push = s2_valid_q && !bypass_take;
 
   always_comb begin
     lsu_mem_req_t request;
-    request.store = out_q[0].store;
-    request.line = out_q[0].line;
-    request.be = out_q[0].be;
-    request.data = out_q[0].data;
-    request.lid = out_q[0].lid;
+    if (out_valid_q[0]) begin
+      request.store = out_q[0].store;
+      request.line  = out_q[0].line;
+      request.be    = out_q[0].be;
+      request.data  = out_q[0].data;
+      request.lid   = out_q[0].lid;
+    end else begin
+      request.store = s2_store_q;
+      request.line  = s2_addr_q;
+      request.be    = s2_be_q;
+      request.data  = packed_data;
+      request.lid   = s2_lid_q;
+    end
     mem_req_o = mem_req_t'(request);
   end
 
@@ -414,14 +434,14 @@ module cvt_lsu_store
           next_valid = out_valid_q[e];
           next_open  = out_open_q[e];
         end
-        if (s2_valid_q && (out_target == OutCountW'(e))) begin
+        if (out_push && (out_target == OutCountW'(e))) begin
           next_valid = s2_last_q;
           next_open  = !s2_last_q;
         end
         out_valid_q[e] <= next_valid;
         out_open_q[e]  <= next_open;
       end
-      if (out_pop) begin
+      if (out_pop || bypass_take) begin
         out_offered_q <= 1'b0;
       end else if (mem_req_valid_o) begin
         out_offered_q <= 1'b1;
@@ -433,7 +453,7 @@ module cvt_lsu_store
     for (int e = 0; e < OutDepth; e++) begin
       out_entry_t source;
       source = (out_pop && (e + 1 < OutDepth)) ? out_q[(e+1)%OutDepth] : out_q[e];
-      if (s2_valid_q && (out_target == OutCountW'(e))) begin
+      if (out_push && (out_target == OutCountW'(e))) begin
         if (s2_first_q) begin
           out_q[e].slot <= s2_slot_q;
           out_q[e].store <= s2_store_q;
@@ -495,11 +515,12 @@ module cvt_lsu_store
 
   // no request of a killed slot offered in a new cycle
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_req_valid_o && !out_offered_q |-> !slot_i[out_q[0].slot].killed);
+      mem_req_valid_o && !out_offered_q |->
+      !slot_i[out_valid_q[0] ? out_q[0].slot : s2_slot_q].killed);
 
   // output queue bounds and packing
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_valid_q |-> out_target < OutCountW'(OutDepth));
+      out_push |-> out_target < OutCountW'(OutDepth));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid_q && !s2_first_q |-> out_open_q[out_target + OutCountW'(out_pop)]);
   assert property (@(posedge clk_i) disable iff (!rst_ni)
