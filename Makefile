@@ -154,6 +154,7 @@ MUTANT_OUT ?= $(BUILD_DIR)/mutants
 MUTANT_TIMEOUT ?= 300
 MUTANT_SEED ?= chaco-vtlb-1
 MUTANT_TOP_TEST ?= top
+MUTANT_LSU_SEED ?= lsu-1
 
 include tools/flow.mk
 
@@ -161,7 +162,7 @@ include tools/flow.mk
 include dv/lsu_agu/lsu_agu.mk dv/lsu_load/lsu_load.mk dv/lsu_queue/lsu_queue.mk \
   dv/lsu_store/lsu_store.mk
 
-.PHONY: help lint test model mutants mutants-draw mutants-all clean
+.PHONY: help lint test model mutants mutants-draw mutants-draw-lsu mutants-all clean
 
 help:
 	@echo "targets: lint test elab coverage formal mutants model synth spike pnr clean"
@@ -300,6 +301,10 @@ mutants:
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --seed $(MUTANT_SEED) --top-test $(MUTANT_TOP_TEST) \
+	  --table $(MUTANT_TABLE) --work $(MUTANT_OUT)
+
+mutants-draw-lsu:
+	$(PYTHON) dv/mutants/draw.py --block lsu --seed $(MUTANT_LSU_SEED) \
 	  --table $(MUTANT_TABLE) --work $(MUTANT_OUT)
 
 mutants-all:

@@ -21,6 +21,26 @@ UNIT_TESTS = {
     "cvt_stlb": "stlb",
 }
 
+# load-store unit files, each with its own unit test and no fallback to a top-level one
+LSU_EXCLUDED = {"cvt_lsu_pkg.sv", "cvt_lsu_top.sv"}
+LSU_UNIT_TESTS = {
+    "cvt_lsu_agu": "lsu_agu",
+    "cvt_lsu_queue": "lsu_queue",
+    "cvt_lsu_store": "lsu_store",
+    "cvt_lsu_operand": "lsu_store",
+    "cvt_lsu_load": "lsu_load",
+    "cvt_lsu_databuf": "lsu_load",
+    "cvt_lsu_buf_bank": "lsu_load",
+    "cvt_lsu_issue": "lsu_issue",
+}
+
+# the translation unit's draw leaves out the load-store unit, which came after it
+BLOCKS = {
+    "vtlb": ("cvt_*.sv", lambda name: name not in EXCLUDED and not name.startswith("cvt_lsu_"),
+             UNIT_TESTS),
+    "lsu": ("cvt_lsu_*.sv", lambda name: name not in LSU_EXCLUDED, LSU_UNIT_TESTS),
+}
+
 SKIP_START = re.compile(
     r"^\s*(module|input|output|inout|logic|wire|reg|bit|int|parameter|localparam|typedef|"
     r"import|function|task|end|begin|default:|genvar|for\s*\(|always|initial|`|\)|\(|//|/\*|\*)"
@@ -141,10 +161,10 @@ def code_part(text):
     return text.split("//", 1)[0].rstrip()
 
 
-def candidates(rtl_dir):
+def candidates(rtl_dir, pattern, wanted):
     pools = {"control": [], "data": []}
-    for path in sorted(pathlib.Path(rtl_dir).glob("cvt_*.sv")):
-        if path.name in EXCLUDED:
+    for path in sorted(pathlib.Path(rtl_dir).glob(pattern)):
+        if not wanted(path.name):
             continue
         in_assertions = False
         reset_indent = None
@@ -221,6 +241,7 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", required=True)
+    parser.add_argument("--block", choices=sorted(BLOCKS), default="vtlb")
     parser.add_argument("--top-test", default="top")
     parser.add_argument("--work", default="build/mutants")
     args = parser.parse_args()
@@ -229,7 +250,8 @@ def main():
     rows = read_table(table)
     taken = {(row["file"], row["line"]) for row in rows}
 
-    pools = candidates(args.rtl)
+    pattern, wanted, unit_tests = BLOCKS[args.block]
+    pools = candidates(args.rtl, pattern, wanted)
     for kind in pools:
         pools[kind] = [c for c in pools[kind] if tuple(c.rsplit(":", 1)) not in taken]
 
@@ -256,7 +278,10 @@ def main():
         digest = hashlib.sha256(f"{args.seed}:{candidate}".encode()).digest()
         name, new = usable[digest[0] % len(usable)]
         unit = pathlib.Path(file_name).stem
-        test = next((t for prefix, t in UNIT_TESTS.items() if unit.startswith(prefix)), args.top_test)
+        test = next((t for prefix, t in unit_tests.items() if unit.startswith(prefix)), None)
+        if test is None and args.block != "vtlb":
+            sys.exit(f"draw: no unit test for {file_name}")
+        test = test or args.top_test
         new_rows.append({
             "id": f"m{next_id:02d}", "file": file_name, "line": number, "kind": kind,
             "operator": name, "old": old, "new": new, "test": test, "waiver": "",
