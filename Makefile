@@ -148,10 +148,12 @@ MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16 -pthread
 
 # mutants of these tests run in CI; a test joins once it first passes
-MUTANT_TESTS ?= fault_unit miss_tracker page_walker stlb top
+MUTANT_TESTS ?= fault_unit miss_tracker page_walker stlb top lsu_agu lsu_load lsu_queue lsu_store \
+  lsu_issue
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_OUT ?= $(BUILD_DIR)/mutants
 MUTANT_TIMEOUT ?= 300
+MUTANT_JOBS ?= $(shell nproc)
 MUTANT_SEED ?= chaco-vtlb-1
 MUTANT_TOP_TEST ?= top
 MUTANT_LSU_SEED ?= lsu-1
@@ -160,7 +162,7 @@ include tools/flow.mk
 
 # load-store unit testbenches, each adding itself to TEST_UNITS
 include dv/lsu_agu/lsu_agu.mk dv/lsu_load/lsu_load.mk dv/lsu_queue/lsu_queue.mk \
-  dv/lsu_store/lsu_store.mk
+  dv/lsu_store/lsu_store.mk dv/lsu_issue/lsu_issue.mk
 
 .PHONY: help lint test model mutants mutants-draw mutants-draw-lsu mutants-all clean
 
@@ -297,7 +299,7 @@ include dv/coverage/coverage.mk
 
 mutants:
 	$(if $(strip $(MUTANT_TESTS)),@dv/mutants/run.sh --table $(MUTANT_TABLE) --out $(MUTANT_OUT) \
-	  --timeout $(MUTANT_TIMEOUT) --tests "$(MUTANT_TESTS)",@echo "mutants: no test listed in MUTANT_TESTS")
+	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) --tests "$(MUTANT_TESTS)",@echo "mutants: no test listed in MUTANT_TESTS")
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --seed $(MUTANT_SEED) --top-test $(MUTANT_TOP_TEST) \
@@ -308,7 +310,8 @@ mutants-draw-lsu:
 	  --table $(MUTANT_TABLE) --work $(MUTANT_OUT)
 
 mutants-all:
-	@dv/mutants/run.sh --table $(MUTANT_TABLE) --out $(MUTANT_OUT) --timeout $(MUTANT_TIMEOUT)
+	@dv/mutants/run.sh --table $(MUTANT_TABLE) --out $(MUTANT_OUT) --timeout $(MUTANT_TIMEOUT) \
+	  --jobs $(MUTANT_JOBS)
 
 # spike check
 

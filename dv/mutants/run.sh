@@ -7,6 +7,7 @@ timeout_s=300
 proof_timeout_s=900
 root=$PWD
 tests=""
+job_count=$(nproc)
 make_cmd=${MAKE:-make}
 
 while [ $# -gt 0 ]; do
@@ -15,6 +16,7 @@ while [ $# -gt 0 ]; do
     --out) out=$2; shift 2 ;;
     --timeout) timeout_s=$2; shift 2 ;;
     --tests) tests=$2; shift 2 ;;
+    --jobs) job_count=$2; shift 2 ;;
     *) break ;;
   esac
 done
@@ -47,24 +49,25 @@ open(path, "w").write("\n".join(lines))
 PY
 }
 
-killed=0; survived=0; waived=0; equivalent=0; timed_out=0; no_build=0; gone=0; no_test=0
-
-while IFS=$'\t' read -r -u 3 id file line kind operator old new test waiver; do
-  case "$id" in ''|'#'*|id) continue ;; esac
-  if [ "$ids" != "  " ] && [[ "$ids" != *" $id "* ]]; then continue; fi
-  if [ -n "$tests" ] && [[ " $tests " != *" $test "* ]]; then continue; fi
-
-  dir="$out/$id"
-  status=0
+# build, run and judge one row, leaving its result in its own folder
+run_row() {
+  local id=$1 file=$2 line=$3 operator=$4 old=$5 new=$6 test=$7 waiver=$8
+  local dir="$out/$id" status=0 result top list
   plant "$dir" "$file" "$line" "$old" "$new" || status=$?
+  # the load-store unit is its own block, so its files build under its own top
+  if grep -qx "$file" rtl/cvt_lsu.f; then
+    top=cvt_lsu_top; list=rtl/cvt_lsu.f
+  else
+    top=cvt_top; list=rtl/cvt.f
+  fi
   if [ $status -eq 3 ]; then
     result=gone
   elif ! "$make_cmd" --no-print-directory -s "test-check-$test" > /dev/null 2>&1; then
     result=no-test
   elif [ $status -ne 0 ]; then
-    echo "mutants: could not plant $id"; exit 1
+    result=error
   elif ! (cd "$dir/tree" && verilator --lint-only -Wno-fatal -Wno-lint -Wno-style \
-         --top-module cvt_top -f rtl/cvt.f) > "$dir/build.log" 2>&1 \
+         --top-module "$top" -f "$list") > "$dir/build.log" 2>&1 \
        || ! "$make_cmd" -C "$dir/tree" --no-print-directory -s "test-build-$test" >> "$dir/build.log" 2>&1; then
     result=no-build
   else
@@ -89,7 +92,27 @@ while IFS=$'\t' read -r -u 3 id file line kind operator old new test waiver; do
       result=killed
     fi
   fi
+  echo "$result" > "$dir/result"
+  printf '%-4s %-14s %-9s %s:%s %s\n' "$id" "$test" "$result" "$file" "$line" "$operator"
+}
 
+# rows run side by side, at most $job_count at once
+ids_run=(); tests_run=()
+while IFS=$'\t' read -r -u 3 id file line kind operator old new test waiver; do
+  case "$id" in ''|'#'*|id) continue ;; esac
+  if [ "$ids" != "  " ] && [[ "$ids" != *" $id "* ]]; then continue; fi
+  if [ -n "$tests" ] && [[ " $tests " != *" $test "* ]]; then continue; fi
+  while [ "$(jobs -rp | wc -l)" -ge "$job_count" ]; do wait -n || true; done
+  rm -f "$out/$id/result"
+  run_row "$id" "$file" "$line" "$operator" "$old" "$new" "$test" "$waiver" &
+  ids_run+=("$id"); tests_run+=("$test")
+done 3< "$table"
+wait || true
+
+killed=0; survived=0; waived=0; equivalent=0; timed_out=0; no_build=0; gone=0; no_test=0
+for n in "${!ids_run[@]}"; do
+  id=${ids_run[$n]}
+  result=$(cat "$out/$id/result" 2> /dev/null || echo error)
   case "$result" in
     killed) killed=$((killed + 1)) ;;
     survived) survived=$((survived + 1)) ;;
@@ -99,10 +122,10 @@ while IFS=$'\t' read -r -u 3 id file line kind operator old new test waiver; do
     no-build) no_build=$((no_build + 1)) ;;
     gone) gone=$((gone + 1)) ;;
     no-test) no_test=$((no_test + 1)) ;;
+    *) echo "mutants: could not plant or run $id"; exit 1 ;;
   esac
-  printf '%s\t%s\t%s\n' "$id" "$test" "$result" >> "$results"
-  printf '%-4s %-14s %-9s %s:%s %s\n' "$id" "$test" "$result" "$file" "$line" "$operator"
-done 3< "$table"
+  printf '%s\t%s\t%s\n' "$id" "${tests_run[$n]}" "$result" >> "$results"
+done
 
 echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived, $waived waived," \
   "$timed_out timed out," \
