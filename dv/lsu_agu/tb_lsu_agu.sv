@@ -1021,10 +1021,17 @@ module tb_lsu_agu;
   endtask
 
   task automatic random_run(int count);
+    int waited;
     for (int n = 0; n < count; n++) begin
       submit(random_instr());
+      waited = 0;
       while (pending.size() > 4) begin
         @(posedge clk_i);
+        waited++;
+        if (waited > TimeoutCycles) begin
+          fail("time-out while submitting");
+          $finish;
+        end
       end
     end
     drain();
