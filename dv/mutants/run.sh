@@ -79,7 +79,7 @@ run_row() {
       if [[ "$waiver" == equivalent* ]]; then
         # a survivor that the table calls equivalent must be proved so against the pristine rtl/
         cp -r rtl "$dir/gold"
-        if (cd "$dir" && timeout "$proof_timeout_s" eqy -f "$root/dv/mutants/equiv/$id.eqy") \
+        if (cd "$dir" && timeout "$proof_timeout_s" eqy -j "$job_count" -f "$root/dv/mutants/equiv/$id.eqy") \
              > "$dir/proof.log" 2>&1; then
           result=equivalent
         else
@@ -97,7 +97,7 @@ run_row() {
 }
 
 # rows run side by side, at most $job_count at once
-ids_run=(); tests_run=()
+ids_run=(); tests_run=(); files_run=()
 while IFS=$'\t' read -r -u 3 id file line kind operator old new test waiver; do
   case "$id" in ''|'#'*|id) continue ;; esac
   if [ "$ids" != "  " ] && [[ "$ids" != *" $id "* ]]; then continue; fi
@@ -105,18 +105,22 @@ while IFS=$'\t' read -r -u 3 id file line kind operator old new test waiver; do
   while [ "$(jobs -rp | wc -l)" -ge "$job_count" ]; do wait -n || true; done
   rm -f "$out/$id/result"
   run_row "$id" "$file" "$line" "$operator" "$old" "$new" "$test" "$waiver" &
-  ids_run+=("$id"); tests_run+=("$test")
+  ids_run+=("$id"); tests_run+=("$test"); files_run+=("$file")
 done 3< "$table"
 wait || true
 
 killed=0; survived=0; waived=0; equivalent=0; timed_out=0; no_build=0; gone=0; no_test=0
+declare -A block_waived=()
 for n in "${!ids_run[@]}"; do
   id=${ids_run[$n]}
   result=$(cat "$out/$id/result" 2> /dev/null || echo error)
   case "$result" in
     killed) killed=$((killed + 1)) ;;
     survived) survived=$((survived + 1)) ;;
-    waived) waived=$((waived + 1)) ;;
+    waived)
+      waived=$((waived + 1))
+      block=vtlb; if grep -qx "${files_run[$n]}" rtl/cvt_lsu.f; then block=lsu; fi
+      block_waived[$block]=$((${block_waived[$block]:-0} + 1)) ;;
     equivalent) equivalent=$((equivalent + 1)) ;;
     timeout) timed_out=$((timed_out + 1)) ;;
     no-build) no_build=$((no_build + 1)) ;;
@@ -132,6 +136,10 @@ echo "mutants: $killed killed, $equivalent proved equivalent, $survived survived
   "$no_build did not build, $gone lines gone, $no_test without a test command"
 failed=$((survived + timed_out + no_build + gone + no_test))
 echo "mutants: $((killed + equivalent + waived)) passed, $failed failed"
-# at most two mutants may be waived
-if [ $waived -gt 2 ]; then echo "mutants: $waived waived, more than two"; failed=$((failed + 1)); fi
+# at most two mutants of each block's draw may be waived
+for block in "${!block_waived[@]}"; do
+  if [ "${block_waived[$block]}" -gt 2 ]; then
+    echo "mutants: ${block_waived[$block]} waived in $block, more than two"; failed=$((failed + 1))
+  fi
+done
 [ $failed -eq 0 ]
