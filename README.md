@@ -135,7 +135,7 @@ beside it. The targets are those of the requirements.
 | line and branch coverage | 90% | lines 100.0% (352 of 352), branches 100.0% (448 of 448), 6 exclusions with reasons, 70 of 70 cover points | `make coverage` |
 | formal proofs | at small sizes, a bounded proof states its depth | all five proved unbounded: context control (k-induction), page walker (PDR), miss tracker (k-induction), fault unit (k-induction, depth 8), and the fence invariant over the miss tracker, page walker and both TLBs (k-induction, depth 4); both cover runs reach every cover point | `make formal` |
 | mutants | 30, at most two waived | 26 killed, 2 proved equivalent with eqy, 2 waived as equivalent (reasons in the table) | `make mutants` |
-| load-store unit mutants | 30, at most two waived | 27 killed, 1 proved equivalent with eqy, 1 waived as equivalent (reasons in the table) | `make mutants` |
+| load-store unit mutants | 30, at most two waived | 28 killed, 1 proved equivalent with eqy, 1 waived as equivalent (reasons in the table) | `make mutants` |
 | Spike check | none | 3 programs, 48 vector instructions, cause, tval and vstart equal | `make spike` |
 | protocol models | each run under five minutes | 4 runs, no error (14.65 million states and 81 s in the largest) | `make model` |
 
