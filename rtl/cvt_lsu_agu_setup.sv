@@ -215,9 +215,9 @@ module cvt_lsu_agu_setup
     setup_d.split_seg = u_split_seg[u_run_start[RunW-1]];
     setup_d.fields = times_fields(pos_t'(u_ins.evl), u_ins.nf);
     setup_d.stride_odd[0] = u_stride;
-    setup_d.stride_odd[1] = u_stride + (u_stride << 1);
-    setup_d.stride_odd[2] = u_stride + (u_stride << 2);
-    setup_d.stride_odd[3] = (u_stride << 3) - u_stride;
+    setup_d.stride_odd[1] = va_sum(u_stride, u_stride << 1, 1'b0);
+    setup_d.stride_odd[2] = va_sum(u_stride, u_stride << 2, 1'b0);
+    setup_d.stride_odd[3] = va_sum(u_stride << 3, ~u_stride, 1'b1);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

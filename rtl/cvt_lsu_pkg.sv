@@ -223,4 +223,20 @@ package cvt_lsu_pkg;
     end
   endfunction
 
+  // address sums in two halves
+  localparam int unsigned VaHalfW = VaW / 2;
+
+  // The upper half is formed for both carries and picked by the lower half's carry.
+  // Written as one sum, synthesis ripples it to fit its own layout estimate, which
+  // then misses the sign-off clock by a few hundred picoseconds.
+  function automatic va_t va_sum(va_t a, va_t b, logic carry);
+    logic [VaHalfW:0]   low;
+    logic [VaHalfW-1:0] high;
+    logic [VaHalfW-1:0] high_carry;
+    low        = {1'b0, a[VaHalfW-1:0]} + {1'b0, b[VaHalfW-1:0]} + (VaHalfW + 1)'(carry);
+    high       = a[VaW-1:VaHalfW] + b[VaW-1:VaHalfW];
+    high_carry = a[VaW-1:VaHalfW] + b[VaW-1:VaHalfW] + VaHalfW'(1);
+    va_sum     = {low[VaHalfW] ? high_carry : high, low[VaHalfW-1:0]};
+  endfunction
+
 endpackage
