@@ -448,7 +448,8 @@ module cvt_lsu_agu
       ctx_ins_q <= slot_instr_i[next_slot];
       win_addr_q <= next_seg_addr;
     end else if (w_step) begin
-      win_addr_q <= win_addr_q + stride_times(ctx_q.stride_odd, 4'(win_step_segs));
+      win_addr_q <= va_sum(win_addr_q, stride_times(ctx_q.stride_odd, 4'(win_step_segs)),
+                          1'b0);
     end
   end
 
