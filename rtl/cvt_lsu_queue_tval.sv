@@ -233,11 +233,11 @@ module cvt_lsu_queue_tval
         end
       end
       StAdd: begin
-        acc_q <= acc_q + addend_q;
+        acc_q <= va_sum(acc_q, addend_q, 1'b0);
       end
       StMul: begin
         if (multiplier_q[0]) begin
-          acc_q <= acc_q + stride_q;
+          acc_q <= va_sum(acc_q, stride_q, 1'b0);
         end
         stride_q <= stride_q << 1;
       end
@@ -247,10 +247,10 @@ module cvt_lsu_queue_tval
         end
       end
       StIndex: begin
-        acc_q <= acc_q + addend_q;
+        acc_q <= va_sum(acc_q, addend_q, 1'b0);
       end
       StLine: begin
-        acc_q <= (acc_q | LineMask) + va_t'(1);
+        acc_q <= va_sum(acc_q | LineMask, '0, 1'b1);
       end
       default: begin
       end
