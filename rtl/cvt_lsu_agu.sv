@@ -570,6 +570,7 @@ module cvt_lsu_agu
   tag_t       beat_first_slot_q;
   logic       fault_valid_q;
   lsu_fault_t fault_q;
+  logic [LaneW-1:0] fault_lane_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -592,14 +593,21 @@ module cvt_lsu_agu
       fault_q.cause <= a_q.store ? LsuCauseStoreMisaligned : LsuCauseLoadMisaligned;
       fault_q.part2 <= 1'b0;
       fault_q.tval_valid <= 1'b1;
-      fault_q.tval <= o_sum.lane[o_wrap_lane].va;
+      fault_q.tval <= '0;
+      fault_lane_q <= o_wrap_lane;
     end
+  end
+
+  // The element register loads with the fault register and holds the same sums, so
+  // tval is read from it to keep the lane choice off the adders' path.
+  always_comb begin
+    agu_fault_o = fault_q;
+    agu_fault_o.tval = elem_q.lane[fault_lane_q].va;
   end
 
   assign beat_first_o = beat_first_q;
   assign beat_first_slot_o = beat_first_slot_q;
   assign agu_fault_valid_o = fault_valid_q;
-  assign agu_fault_o = fault_q;
 
   // per-slot progress
 
