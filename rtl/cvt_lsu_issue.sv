@@ -303,6 +303,7 @@ module cvt_lsu_issue
   logic                      i2_fault;
   logic                      i2_replay;
   logic                      i2_above;
+  logic                      i2_first_past;
   logic                      i2_send;
   logic                      i2_leave;
   logic                      out_free;
@@ -313,9 +314,21 @@ module cvt_lsu_issue
 
   assign i2_limit = limit[i2_data_q.req.slot];
   assign i2_deny = i2_fresh_q ? pmp_deny_i : i2_deny_q;
-  assign i2_drop     = i2_q && (killed[i2_data_q.req.slot]
-                              || evl_t'(i2_data_q.req.first_k) >= i2_limit);
-  assign i2_above = evl_t'(i2_data_q.k_last) >= i2_limit;
+
+  // Each fault source is compared on its own rather than through the minimum, which
+  // keeps the chain of compares off the path into the builder and the group.
+  always_comb begin
+    tag_t slot;
+    slot = i2_data_q.req.slot;
+    i2_first_past = (slot_i[slot].fault && i2_data_q.req.first_k >= slot_i[slot].fault_k)
+        || (squash_q[slot] && i2_data_q.req.first_k >= squash_k_q[slot])
+        || (denied_q[slot] && i2_data_q.req.first_k >= denied_k_q[slot]);
+    i2_above = (slot_i[slot].fault && i2_data_q.k_last >= slot_i[slot].fault_k)
+        || (squash_q[slot] && i2_data_q.k_last >= squash_k_q[slot])
+        || (denied_q[slot] && i2_data_q.k_last >= denied_k_q[slot]);
+  end
+
+  assign i2_drop = i2_q && (killed[i2_data_q.req.slot] || i2_first_past);
   assign i2_fault = i2_q && !i2_drop && i2_deny && !i2_data_q.multi;
   assign i2_replay = i2_q && !i2_drop && (i2_deny || i2_above) && i2_data_q.multi;
   assign out_free = !out_q || req_ready_i;
