@@ -101,6 +101,20 @@ module cvt_lsu_agu
     endcase
   endfunction
 
+  // segments that a full window of eight fields advances from a field below nf
+  function automatic logic [3:0] window_segs(logic [2:0] field, logic [2:0] nf);
+    case (nf)
+      3'd0: window_segs = 4'd8;
+      3'd1: window_segs = 4'd4;
+      3'd2: window_segs = (field == 3'd0) ? 4'd2 : 4'd3;
+      3'd3: window_segs = 4'd2;
+      3'd4: window_segs = (field >= 3'd2) ? 4'd2 : 4'd1;
+      3'd5: window_segs = (field >= 3'd4) ? 4'd2 : 4'd1;
+      3'd6: window_segs = (field >= 3'd6) ? 4'd2 : 4'd1;
+      default: window_segs = 4'd1;
+    endcase
+  endfunction
+
   // slot bookkeeping
 
   logic [LsuSlots-1:0] alloc_hit;
@@ -448,8 +462,11 @@ module cvt_lsu_agu
       ctx_ins_q <= slot_instr_i[next_slot];
       win_addr_q <= next_seg_addr;
     end else if (w_step) begin
-      win_addr_q <= va_sum(win_addr_q, stride_times(ctx_q.stride_odd, 4'(win_step_segs)),
-                          1'b0);
+      // Only a strided window reads this address, and its windows always hold every
+      // lane, so the step is looked up from the field rather than taken from the lane chain.
+      win_addr_q <= va_sum(win_addr_q,
+                           stride_times(ctx_q.stride_odd, window_segs(win_field_q, ctx_ins_q.nf)),
+                           1'b0);
     end
   end
 
@@ -663,6 +680,10 @@ module cvt_lsu_agu
   end
 
 `ifndef SYNTHESIS
+
+  window_segs_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_step && !ctx_indexed |-> 4'(win_step_segs) == window_segs(win_field_q, ctx_ins_q.nf));
 
   // element port order
   logic      stall_q;
