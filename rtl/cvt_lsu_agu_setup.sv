@@ -256,6 +256,11 @@ module cvt_lsu_agu_setup
   elem_idx_t p_split_seg;
   seg_vec_t  p_lead_active;
   elem_idx_t p_lead_seg;
+  va_t       p_digit       [3];
+  va_t       p_save_sum;
+  va_t       p_save_carry;
+  va_t       p_pair_sum;
+  va_t       p_pair_carry;
 
   assign p_ins = slot_instr_i[setup_q.slot];
 
@@ -279,9 +284,19 @@ module cvt_lsu_agu_setup
     prep_d.lead_valid = p_split_valid && (|p_lead_active) &&
         (pos_t'(setup_q.split_k) > prep_d.first_k);
     prep_d.fields = setup_q.fields;
-    prep_d.seg_addr = p_ins.base + digit_times(setup_q.stride_odd, setup_q.first_seg[2:0]) +
-        (digit_times(setup_q.stride_odd, setup_q.first_seg[5:3]) << 3) +
-        (digit_times(setup_q.stride_odd, setup_q.first_seg[8:6]) << 6);
+
+    // base and three digit products reduced to two words, then one sum
+    p_digit[0] = digit_times(setup_q.stride_odd, setup_q.first_seg[2:0]);
+    p_digit[1] = digit_times(setup_q.stride_odd, setup_q.first_seg[5:3]) << 3;
+    p_digit[2] = digit_times(setup_q.stride_odd, setup_q.first_seg[8:6]) << 6;
+    p_save_sum = p_ins.base ^ p_digit[0] ^ p_digit[1];
+    p_save_carry = ((p_ins.base & p_digit[0]) | (p_ins.base & p_digit[1]) |
+        (p_digit[0] & p_digit[1])) << 1;
+    p_pair_sum = p_save_sum ^ p_save_carry ^ p_digit[2];
+    p_pair_carry = ((p_save_sum & p_save_carry) | (p_save_sum & p_digit[2]) |
+        (p_save_carry & p_digit[2])) << 1;
+    prep_d.seg_addr = va_sum(p_pair_sum, p_pair_carry, 1'b0);
+
     prep_d.stride_odd = setup_q.stride_odd;
   end
 
