@@ -606,7 +606,7 @@ module cvt_lsu_agu
   always_ff @(posedge clk_i) begin
     if (o_load) begin
       fault_q.slot <= a_q.slot;
-      fault_q.k <= a_q.lane[o_wrap_lane].k;
+      fault_q.k <= '0;
       fault_q.cause <= a_q.store ? LsuCauseStoreMisaligned : LsuCauseLoadMisaligned;
       fault_q.part2 <= 1'b0;
       fault_q.tval_valid <= 1'b1;
@@ -615,10 +615,11 @@ module cvt_lsu_agu
     end
   end
 
-  // The element register loads with the fault register and holds the same sums, so
-  // tval is read from it to keep the lane choice off the adders' path.
+  // The element register loads with the fault register and holds the same lanes, so
+  // the index and tval are read from it to keep the lane choice off the adders' path.
   always_comb begin
     agu_fault_o = fault_q;
+    agu_fault_o.k = elem_q.lane[fault_lane_q].idx;
     agu_fault_o.tval = elem_q.lane[fault_lane_q].va;
   end
 
