@@ -80,6 +80,12 @@ $(SYN_DIR)/$(SYN_TOP).v: $(SYN_DIR)/files.f $(SYN_SDC) tools/synth.tcl $(shell c
 # because every array in it is built from flops
 
 SYN_LSU_DIR ?= $(BUILD_DIR)/syn_lsu
+
+# At the default goal the mapper trades every spare picosecond for area against its
+# own wire estimate, which leaves the block about 200 ps short against the fan-out
+# report that signs it off, on whichever carry chains it chose last. The speed goal
+# closes with margin at about 6% more area.
+SYN_LSU_OPTIONS ?= -effort high -goal speed
 SYN_LSU_SDC := syn/cvt_lsu_top.sdc
 SYN_LSU_LEFS = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef
 
@@ -95,7 +101,7 @@ $(SYN_LSU_DIR)/$(LSU_TOP).v: $(LSU_LIST) $(SYN_LSU_SDC) tools/synth.tcl $(shell 
 	@echo "synth $(LSU_TOP) at the slow corner"
 	@SYN_TOP=$(LSU_TOP) SYN_FILES=$(LSU_LIST) SYN_SDC=$(SYN_LSU_SDC) SYN_OUT=$(SYN_LSU_DIR) \
 	  SYN_LIBS="$(SYN_CELL_LIBS)" SYN_LEFS="$(SYN_LSU_LEFS)" \
-	  SYN_DONT_USE="$(SYN_DONT_USE)" SYN_THREADS=$(THREADS) SYN_OPTIONS="$(SYN_OPTIONS)" \
+	  SYN_DONT_USE="$(SYN_DONT_USE)" SYN_THREADS=$(THREADS) SYN_OPTIONS="$(SYN_LSU_OPTIONS)" \
 	  $(GATESYN) tools/synth.tcl > $(SYN_LSU_DIR)/synth.log 2>&1 \
 	  || { tail -n 60 $(SYN_LSU_DIR)/synth.log; exit 1; }
 
