@@ -148,12 +148,15 @@ MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16 -pthread
 
 # mutants of these tests run in CI; a test joins once it first passes
-MUTANT_TESTS ?= fault_unit miss_tracker page_walker stlb top
+MUTANT_TESTS ?= fault_unit miss_tracker page_walker stlb top lsu_agu lsu_load lsu_queue lsu_store \
+  lsu_issue
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_OUT ?= $(BUILD_DIR)/mutants
 MUTANT_TIMEOUT ?= 300
+MUTANT_JOBS ?= $(shell nproc)
 MUTANT_SEED ?= chaco-vtlb-1
 MUTANT_TOP_TEST ?= top
+MUTANT_LSU_SEED ?= lsu-1
 
 include tools/flow.mk
 
@@ -161,10 +164,10 @@ include tools/flow.mk
 include dv/lsu_agu/lsu_agu.mk dv/lsu_load/lsu_load.mk dv/lsu_queue/lsu_queue.mk \
   dv/lsu_store/lsu_store.mk dv/lsu_issue/lsu_issue.mk
 
-.PHONY: help lint test model mutants mutants-draw mutants-all clean
+.PHONY: help lint test model mutants mutants-draw mutants-draw-lsu mutants-all clean
 
 help:
-	@echo "targets: lint test elab coverage formal mutants model synth spike pnr clean"
+	@echo "targets: lint test elab coverage formal mutants model synth synth-lsu spike pnr clean"
 	@echo "layout and release checks: layout equiv-synth netsim-synth xreset-synth equiv-route netsim-route xreset-route"
 
 # lint
@@ -296,14 +299,19 @@ include dv/coverage/coverage.mk
 
 mutants:
 	$(if $(strip $(MUTANT_TESTS)),@dv/mutants/run.sh --table $(MUTANT_TABLE) --out $(MUTANT_OUT) \
-	  --timeout $(MUTANT_TIMEOUT) --tests "$(MUTANT_TESTS)",@echo "mutants: no test listed in MUTANT_TESTS")
+	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) --tests "$(MUTANT_TESTS)",@echo "mutants: no test listed in MUTANT_TESTS")
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --seed $(MUTANT_SEED) --top-test $(MUTANT_TOP_TEST) \
 	  --table $(MUTANT_TABLE) --work $(MUTANT_OUT)
 
+mutants-draw-lsu:
+	$(PYTHON) dv/mutants/draw.py --block lsu --seed $(MUTANT_LSU_SEED) \
+	  --table $(MUTANT_TABLE) --work $(MUTANT_OUT)
+
 mutants-all:
-	@dv/mutants/run.sh --table $(MUTANT_TABLE) --out $(MUTANT_OUT) --timeout $(MUTANT_TIMEOUT)
+	@dv/mutants/run.sh --table $(MUTANT_TABLE) --out $(MUTANT_OUT) --timeout $(MUTANT_TIMEOUT) \
+	  --jobs $(MUTANT_JOBS)
 
 # spike check
 

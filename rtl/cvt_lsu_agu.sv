@@ -101,6 +101,20 @@ module cvt_lsu_agu
     endcase
   endfunction
 
+  // segments that a full window of eight fields advances from a field below nf
+  function automatic logic [3:0] window_segs(logic [2:0] field, logic [2:0] nf);
+    case (nf)
+      3'd0: window_segs = 4'd8;
+      3'd1: window_segs = 4'd4;
+      3'd2: window_segs = (field == 3'd0) ? 4'd2 : 4'd3;
+      3'd3: window_segs = 4'd2;
+      3'd4: window_segs = (field >= 3'd2) ? 4'd2 : 4'd1;
+      3'd5: window_segs = (field >= 3'd4) ? 4'd2 : 4'd1;
+      3'd6: window_segs = (field >= 3'd6) ? 4'd2 : 4'd1;
+      default: window_segs = 4'd1;
+    endcase
+  endfunction
+
   // slot bookkeeping
 
   logic [LsuSlots-1:0] alloc_hit;
@@ -448,7 +462,11 @@ module cvt_lsu_agu
       ctx_ins_q <= slot_instr_i[next_slot];
       win_addr_q <= next_seg_addr;
     end else if (w_step) begin
-      win_addr_q <= win_addr_q + stride_times(ctx_q.stride_odd, 4'(win_step_segs));
+      // Only a strided window reads this address, and its windows always hold every
+      // lane, so the step is looked up from the field rather than taken from the lane chain.
+      win_addr_q <= va_sum(win_addr_q,
+                           stride_times(ctx_q.stride_odd, window_segs(win_field_q, ctx_ins_q.nf)),
+                           1'b0);
     end
   end
 
@@ -569,6 +587,7 @@ module cvt_lsu_agu
   tag_t       beat_first_slot_q;
   logic       fault_valid_q;
   lsu_fault_t fault_q;
+  logic [LaneW-1:0] fault_lane_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -587,18 +606,26 @@ module cvt_lsu_agu
   always_ff @(posedge clk_i) begin
     if (o_load) begin
       fault_q.slot <= a_q.slot;
-      fault_q.k <= a_q.lane[o_wrap_lane].k;
+      fault_q.k <= '0;
       fault_q.cause <= a_q.store ? LsuCauseStoreMisaligned : LsuCauseLoadMisaligned;
       fault_q.part2 <= 1'b0;
       fault_q.tval_valid <= 1'b1;
-      fault_q.tval <= o_sum.lane[o_wrap_lane].va;
+      fault_q.tval <= '0;
+      fault_lane_q <= o_wrap_lane;
     end
+  end
+
+  // The element register loads with the fault register and holds the same lanes, so
+  // the index and tval are read from it to keep the lane choice off the adders' path.
+  always_comb begin
+    agu_fault_o = fault_q;
+    agu_fault_o.k = elem_q.lane[fault_lane_q].idx;
+    agu_fault_o.tval = elem_q.lane[fault_lane_q].va;
   end
 
   assign beat_first_o = beat_first_q;
   assign beat_first_slot_o = beat_first_slot_q;
   assign agu_fault_valid_o = fault_valid_q;
-  assign agu_fault_o = fault_q;
 
   // per-slot progress
 
@@ -654,6 +681,10 @@ module cvt_lsu_agu
   end
 
 `ifndef SYNTHESIS
+
+  window_segs_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_step && !ctx_indexed |-> 4'(win_step_segs) == window_segs(win_field_q, ctx_ins_q.nf));
 
   // element port order
   logic      stall_q;
