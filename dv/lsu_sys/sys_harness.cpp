@@ -737,6 +737,7 @@ void System::sample() {
   }
 
   if (!idle() && cycle - progress_ > watchdog) {
+    stuck_ = true;
     fail("watchdog: nothing accepted, retired or killed for " + std::to_string(watchdog) + " cycles, " +
          std::to_string(flight_.size()) + " in flight, " + std::to_string(loads_out_) + " loads outstanding");
     progress_ = cycle;
@@ -810,13 +811,14 @@ void System::tick() {
 }
 
 void System::run(uint64_t cycles) {
-  for (uint64_t i = 0; i < cycles && !failed(); ++i) tick();
+  for (uint64_t i = 0; i < cycles && !stuck_; ++i) tick();
 }
 
 bool System::run_until(const std::function<bool()> &done, uint64_t max_cycles) {
+  // a wrong value does not stop the run, so that the figures of a target stay valid
   for (uint64_t i = 0; i < max_cycles; ++i) {
     if (done()) return true;
-    if (failed()) return false;
+    if (stuck_ || errors_.size() >= 100) return false;
     tick();
   }
   return done();
@@ -824,7 +826,10 @@ bool System::run_until(const std::function<bool()> &done, uint64_t max_cycles) {
 
 bool System::drain(uint64_t max_cycles) {
   bool ok = run_until([&] { return idle(); }, max_cycles);
-  if (!ok && !failed()) fail("did not drain within " + std::to_string(max_cycles) + " cycles");
+  if (!ok && !stuck_) {
+    fail("did not drain within " + std::to_string(max_cycles) + " cycles");
+    stuck_ = true;
+  }
   return ok;
 }
 
@@ -837,8 +842,8 @@ void System::reset(unsigned cycles) {
 }
 
 bool System::finish() {
-  if (!failed()) drain();
-  if (!failed() && !order_.empty()) fail(std::to_string(order_.size()) + " instructions left unchecked");
+  if (!stuck_) drain();
+  if (!stuck_ && !order_.empty()) fail(std::to_string(order_.size()) + " instructions left unchecked");
 
   // memory against the model, and D against the stores performed
   unsigned bad = 0;

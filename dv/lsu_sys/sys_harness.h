@@ -160,6 +160,7 @@ class System {
 
   void fail(const std::string &msg);
   bool failed() const { return !errors_.empty(); }
+  bool stuck() const { return stuck_; }
   bool finish();
 
   // observations
@@ -207,6 +208,7 @@ class System {
   std::unique_ptr<Vlsu_sys_top> dut_;
   std::vector<std::string> errors_;
   int seen_errors_ = 0;
+  bool stuck_ = false;
   bool in_reset_ = true;
   bool first_after_reset_ = false;
   bool trace_ = false;

@@ -174,13 +174,13 @@ bool random_test(uint64_t seed, const std::string &name, bool pressure) {
     s.instr_gap_p = 0.2;
   }
 
-  for (int batch = 0; batch < 5 && !s.failed(); ++batch) {
+  for (int batch = 0; batch < 5 && !s.stuck(); ++batch) {
     for (int n = 0; n < 40; ++n) {
       lsum::Operands o;
       lsum::Instr in = random_instr(s.rng, o);
       s.issue(in, o);
     }
-    while (!s.idle() && !s.failed()) {
+    while (!s.idle() && !s.stuck()) {
       if (s.rng.chance(0.006)) {
         std::vector<Insn *> open;
         for (const auto &x : s.insns())
