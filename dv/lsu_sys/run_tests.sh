@@ -16,12 +16,19 @@ fi
   awk '$1 !~ /^random/ {print $1, 1}' "$bin/names.txt"
   for seed in $(seq 1 12); do echo "random $seed"; done
   for seed in $(seq 21 26); do echo "random_pressure $seed"; done
+  for f in dv/tests/cases/*.lcase; do
+    [ -f "$f" ] && echo "--replay $f"
+  done
 } > "$list"
 
 # each line runs one test and prints one PASS or FAIL line
 xargs -P "$jobs" -L 1 sh -c '
-  log="$0/$1_$2.log"
-  timeout 600 "'"$bin"'/lsu_sys" "$1" --seed "$2" > "$log" 2>&1
+  log="$0/$(echo "$1_$2" | tr "/." "__").log"
+  if [ "$1" = "--replay" ]; then
+    timeout 600 "'"$bin"'/lsu_sys" --replay "$2" > "$log" 2>&1
+  else
+    timeout 600 "'"$bin"'/lsu_sys" "$1" --seed "$2" > "$log" 2>&1
+  fi
   rc=$?
   if [ $rc -eq 0 ]; then echo "PASS $1 $2"; else echo "FAIL $1 $2 (exit $rc, $log)"; fi
 ' "$logs" < "$list" > "$results"

@@ -267,5 +267,6 @@ struct Register {
 };
 
 std::string hex(uint64_t v);
+bool replay_file(const std::string &path);
 
 }  // namespace lsys

@@ -11,6 +11,11 @@ int main(int argc, char **argv) {
   std::string test;
   uint64_t seed = 1;
   for (int i = 1; i < argc; ++i) {
+    if (!std::strcmp(argv[i], "--replay") && i + 1 < argc) {
+      bool ok = lsys::replay_file(argv[i + 1]);
+      std::printf("%s replay %s\n", ok ? "PASS" : "FAIL", argv[i + 1]);
+      return ok ? 0 : 1;
+    }
     if (!std::strcmp(argv[i], "--seed") && i + 1 < argc) {
       seed = std::strtoull(argv[++i], nullptr, 0);
     } else if (argv[i][0] != '+' && test.empty()) {
