@@ -490,6 +490,11 @@ void System::sample() {
     if (!d.instr_ready_o || d.instr_tag_o != 0) fail("instruction port not ready with tag 0 after reset");
   }
 
+  for (unsigned t = 0; t < 4; ++t) {
+    Insn *x = holder_[t];
+    if (x && ((ord_clear_ >> t) & 1) && x->clear_seen == UINT64_MAX) x->clear_seen = cycle;
+  }
+
   // ordering output, against the tags as held before this cycle's acceptance
   uint8_t pend = d.ord_pending_o;
   for (unsigned t = 0; t < 4; ++t) {
@@ -623,6 +628,17 @@ void System::sample() {
     uint64_t sig = mix(mix(mix(mix(0, line), be), store), store ? 0 : lid);
     if (store) sig = mix_wide(sig, d.mem_req_data_o, 16);
     if (mem_stall_ && sig != mem_sig_) fail("memory request changed before its transfer");
+
+    // a request belongs to an instruction that holds its tag, whose ordering bit has been high,
+    // and a store request to a committed store
+    if (!mem_stall_) {
+      bool owner = false;
+      for (Insn *x : holder_)
+        if (x && x->in.store == store && x->clear_seen < cycle && (!store || x->committed)) owner = true;
+      if (!owner)
+        fail(std::string(store ? "store" : "load") + " request at " + hex(line << 6) +
+             " with no " + (store ? "committed store" : "load") + " whose ordering bit was high in an earlier cycle");
+    }
     if (mem_req_ready_) {
       uint64_t pa = line << 6;
       if (be == 0) {

@@ -96,6 +96,7 @@ struct Insn {
   bool mask_requested = false;
   uint64_t first_rfwr_cycle = UINT64_MAX;
   uint64_t clear_cycle = 0;
+  uint64_t clear_seen = UINT64_MAX;
   bool elem_seen = false;
 };
 
