@@ -743,3 +743,170 @@ each and exits non-zero on a failure. A test named in
 as a known issue and does not fail the run, and a listed test that passes is
 reported as such. Random tests are named with their seed (``random_kill.3``).
 Setting ``LSU_TB_TRACE`` prints every transfer of a run.
+
+Load-store unit system testbench
+--------------------------------
+
+The system testbench runs ``cvt_lsu_top`` with Chaco-VTLB behind its
+translation ports. The wrapper ``lsu_sys_top`` in ``dv/lsu_sys`` instantiates
+both blocks, connects the element, result and fault ports between them, and
+splits every other port struct into plain fields. A C++ harness plays the core,
+the vector register file, the data cache, the walker memory and the PMP. The
+data cache and the walker share one physical memory, which holds the Sv39 page
+tables as well as the data, so every store accepted at the memory port is seen
+by later loads and page walks. Expected register and memory contents come from
+the load-store unit model in ``dv/lsu_model``. Its page map is built by walking
+the tables in memory with Chaco-VTLB's model in ``dv/model`` under the current
+context, and it is built again after every change to the tables. Every test
+runs on a fixed seed, with assertions on and from a random initial state.
+
+Harness
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - port
+     - model
+   * - instruction, commit, kill
+     - a core that commits in program order. Under the target conditions each
+       instruction is committed in the cycle after its acceptance. In the
+       random tests an instruction is committed once no older instruction can
+       trap or be killed, as the model predicts, a trap record is followed by
+       a kill of the oldest younger instruction in flight, and instructions
+       are killed at random
+   * - ordering
+     - ``ord_clear_i`` of each tag is high, or in the random tests rises one
+       to four cycles after acceptance
+   * - context, fence
+     - a context write to Sv39 after reset. The random tests switch between
+       two address spaces that share the leaf table, send SFENCE.VMA of every
+       form in mid-traffic, and change page tables only when the unit is idle,
+       followed by a covering fence
+   * - memory request, response
+     - a data cache that accepts requests in order, holds up to 32 loads,
+       returns each line as it stood at acceptance after a fixed or random
+       latency and in any order, writes stores at once, and answers loads of
+       error lines with ``err``
+   * - walker memory
+     - reads and compare-and-swap on the same memory, answered in any order,
+       with access errors on chosen PTE addresses
+   * - PMP
+     - answers the range of the previous cycle from the deny ranges
+   * - operand request, data
+     - answers in request order three cycles after the request, later under
+       back-pressure
+   * - register write, completion
+     - always ready, or random back-pressure
+
+Each instruction is checked once every older one in program order is settled,
+so a load is compared with memory as it stood at its place in the program. A
+killed instruction, and every instruction younger than a trap, is dropped from
+the program and must leave no trace in memory. The harness also fails a run
+on a failed assertion, a payload changed before its transfer, a tag out of ring
+order or reused in flight, an operand request outside the instruction's groups
+or repeated, a row written twice or after the completion record, a write to a
+byte outside the body, a store beat before its commit, a memory request over a
+PMP-denied range, with no byte enabled, reusing an outstanding load
+identifier, from no instruction whose ordering bit was high in an earlier
+cycle, or a store request from no committed store, an ``ord_pending_o`` bit
+high for a load or while the store's record is offered, and 20,000 cycles with
+no acceptance, completion or kill while work is pending. At the end the whole
+memory is compared with the model, and the D bit of every writable page that
+was mapped with D clear is compared with the pages that performed stores must
+or may have dirtied.
+
+Targets
+~~~~~~~
+
+Each target has a test that measures it under the conditions of the load-store
+unit interface specification: Chaco-VTLB connected, memory always ready with a
+fixed latency of 6 cycles (20 where stated), operand data three cycles after
+the request, every other port always ready and every instruction committed in
+the cycle after its acceptance. The stream is run once to make every page
+resident and then again to measure it. A throughput is the stream's amount
+divided by the cycles from the first acceptance to the last completion record,
+both included. The data of both passes is checked like any other test. Each
+test prints ``target NAME measured FIGURE required FIGURE`` and fails when the
+figure is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - tests
+     - stream
+     - required
+   * - ``unit_{load,store}_{e8,e64}``
+     - 32 unit-stride instructions at LMUL 8 over 16 KiB, line-aligned base
+     - 56 bytes a cycle
+   * - ``unit_{load,store}_{e8,e64}_mis3``
+     - the same, base 3 bytes past a line
+     - 50 bytes a cycle
+   * - ``seg_{load,store}_nf{2,3,4,8}_{e8,e32}``
+     - unit-stride segments, EMUL 4, 2, 2 and 1, the largest ``evl``, at
+       least 8,192 fields
+     - 7 fields a cycle
+   * - ``strided_{load,store}``, ``indexed_unord_{load,store}``,
+       ``indexed_ord_{load,store}``
+     - 16 instructions of 128 elements at SEW 32 and LMUL 8 (32-bit indices),
+       each element in its own line (stride 64, or indices that shuffle the
+       lines of an 8 KiB window), 20-cycle memory
+     - 0.9 elements a cycle
+   * - ``indexed_unord_line_load``
+     - 32 unordered indexed loads of 64 elements at SEW 64 and LMUL 8, each
+       line holding eight consecutive elements in shuffled order
+     - 6 elements a cycle
+   * - ``load_latency``
+     - one 64-byte load on an idle unit, acceptance to first register write
+     - at most 26 cycles
+   * - ``store_latency``
+     - one 64-byte store on an idle unit, commit to first memory write
+     - at most 16 cycles
+
+Random tests
+~~~~~~~~~~~~
+
+``random`` runs five batches of 40 instructions over a 40-page region. Forms,
+element widths, field counts, EMUL, ``evl``, ``vstart``, masks, strides and
+indices are random within the limits of the specification, and some bases and
+indices are misaligned or wrap past the top of the address space. The region
+has writable pages with D set and with D clear, read-only pages, holes,
+supervisor-inaccessible user pages and leaves whose PTE read errors, two PMP
+holes and two error lines. Memory latency is 1 to 12 cycles in any order and
+walks take 1 to 30 cycles. ``random_pressure`` adds back-pressure at every port
+and memory latency up to 40 cycles. ``random`` runs on seeds 1 to 12 and
+``random_pressure`` on seeds 21 to 26.
+
+Spike check
+~~~~~~~~~~~
+
+The program in ``dv/tests/cases/lsu_vec.c`` maps a 16-page region under Sv39
+with two holes, a read-only page and a user page, fills it, and runs 74 vector
+loads and stores: unit-stride, segment, strided with negative and zero
+strides, ordered and unordered indexed, fault-only-first, whole-register and
+mask forms, masked and with ``vstart``, of which 25 fault. Each instruction is
+patched into one slot and run in M mode with MPRV set and MPP = S, so that its
+accesses are translated as supervisor accesses. Every element is aligned,
+because Spike traps misaligned elements. ``dv/lsu_sys/spike2case.py`` turns
+Spike's commit log into a case file with the page tables, the initial region,
+each instruction with its operand registers, Spike's destination group, trap
+cause, tval and ``vstart`` or trimmed ``vl``, and the final region. The
+testbench replays the file one instruction at a time and compares the
+completion record, the register bytes of segments below the fault (the body
+bytes of a mask load only, whose tail is agnostic) and the final memory with
+Spike's, besides the usual checks against the model. Spike gives no cause or
+tval for a trim, so only the outcome and the new ``vl`` are compared then.
+``make -C dv/lsu_sys spike`` builds the program with the RISC-V cross
+compiler, runs Spike and replays the log. The case file is also kept in
+``dv/tests/cases/lsu_vec.lcase``, and the test list replays it without Spike.
+
+Running
+~~~~~~~
+
+``make -C dv/lsu_sys BUILD=<folder> VERILATOR=<simulator command> JOBS=<jobs>
+test`` builds the testbench and runs ``dv/lsu_sys/run_tests.sh``, which prints
+one PASS or FAIL line per test and the target lines, and exits non-zero on a
+failure. A test listed in ``dv/lsu_sys/known_failures.txt`` with its reason
+is reported as a known issue and does not fail the run.
