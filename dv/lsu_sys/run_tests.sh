@@ -13,9 +13,10 @@ if ! "$bin/lsu_sys" list > "$bin/names.txt"; then
   exit 1
 fi
 {
-  awk '$1 !~ /^random/ {print $1, 1}' "$bin/names.txt"
+  awk '$1 !~ /^(random|reset_in_traffic)/ {print $1, 1}' "$bin/names.txt"
   for seed in $(seq 1 12); do echo "random $seed"; done
   for seed in $(seq 21 26); do echo "random_pressure $seed"; done
+  for seed in $(seq 31 34); do echo "reset_in_traffic $seed"; done
   for f in dv/tests/cases/*.lcase; do
     [ -f "$f" ] && echo "--replay $f"
   done

@@ -769,6 +769,12 @@ void System::process() {
     if (!x->discarded && !x->retired) break;
     if (x->discarded) {
       ++discards;
+
+      // a store cut off by a reset may have written any part of its fields
+      if (x->dropped && x->in.store) {
+        for (const lsum::MemWrite &w : x->plan.writes) expect.write_maybe(w.pa, w.value);
+        d_allowed.insert(x->plan.d_allowed.begin(), x->plan.d_allowed.end());
+      }
     } else {
       check_insn(x);
     }
@@ -855,6 +861,34 @@ void System::reset(unsigned cycles) {
   in_reset_ = false;
   first_after_reset_ = true;
   progress_ = cycle;
+}
+
+// the unit, Chaco-VTLB and every neighbour are reset together, so nothing outstanding survives
+void System::reset_in_traffic(unsigned cycles) {
+  for (Insn *x : order_) {
+    if (x->retired || x->killed) continue;
+    x->discarded = true;
+    x->dropped = true;
+  }
+  flight_.clear();
+  for (Insn *&h : holder_) h = nullptr;
+  next_tag_ = 0;
+  instr_valid_ = false;
+  kill_request_ = trap_kill_after_ = nullptr;
+  opreqs_.clear();
+  opdata_valid_ = false;
+  for (Load &l : loads_) l.busy = false;
+  loads_out_ = 0;
+  rsp_valid_ = false;
+  pmp_pending_ = false;
+  walks_.clear();
+  walk_rsp_valid_ = false;
+  ctx_q_.clear();
+  fence_q_.clear();
+  fence_open_ = false;
+  cpl_stall_ = rfwr_stall_ = mem_stall_ = opreq_stall_ = false;
+  reset(cycles);
+  context(ctx);
 }
 
 bool System::finish() {

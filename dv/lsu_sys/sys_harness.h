@@ -85,6 +85,7 @@ struct Insn {
   bool killed = false;
   uint64_t kill_cycle = UINT64_MAX;
   bool discarded = false;
+  bool dropped = false;  // in flight at a reset
   bool retired = false;
   uint64_t retire_cycle = 0;
   uint64_t cpl_offer_cycle = UINT64_MAX;
@@ -150,6 +151,7 @@ class System {
   void fence(const cvtm::Fence &f);
   void kill(Insn *victim);
   void reset(unsigned cycles = 4);
+  void reset_in_traffic(unsigned cycles = 4);
 
   void tick();
   void run(uint64_t cycles);

@@ -210,8 +210,34 @@ bool random_test(uint64_t seed, const std::string &name, bool pressure) {
   return s.finish();
 }
 
+// a reset of the whole system in mid-traffic, then more traffic on the same tables
+bool reset_test(uint64_t seed, const std::string &name) {
+  System s(seed, name);
+  RandomWorld w(s);
+  w.build();
+  start(s);
+  s.commit_mode = System::Commit::Safe;
+  s.mem_lat_min = 1;
+  s.mem_lat_max = 20;
+  s.mem_any_order = true;
+  s.walk_lat_min = 1;
+  s.walk_lat_max = 20;
+  for (int round = 0; round < 3 && !s.stuck(); ++round) {
+    for (int n = 0; n < 30; ++n) {
+      lsum::Operands o;
+      lsum::Instr in = random_instr(s.rng, o);
+      s.issue(in, o);
+    }
+    s.run(s.rng.range(100, 600));
+    s.reset_in_traffic(unsigned(s.rng.range(1, 6)));
+  }
+  s.drain();
+  return s.finish();
+}
+
 struct RandomRegs {
   RandomRegs() {
+    registry().push_back({"reset_in_traffic", [](uint64_t seed) { return reset_test(seed, "reset_in_traffic"); }});
     registry().push_back({"random", [](uint64_t seed) { return random_test(seed, "random", false); }});
     registry().push_back({"random_pressure", [](uint64_t seed) { return random_test(seed, "random_pressure", true); }});
   }
