@@ -879,6 +879,12 @@ walks take 1 to 30 cycles. ``random_pressure`` adds back-pressure at every port
 and memory latency up to 40 cycles. ``random`` runs on seeds 1 to 12 and
 ``random_pressure`` on seeds 21 to 26.
 
+``reset_in_traffic`` resets both blocks and every port model together three
+times in the middle of random traffic, writes the context again and goes on.
+The instructions in flight at a reset are dropped. A dropped store may have
+written any part of its fields, so the model then allows either value for
+those bytes, and it may have set D on its pages. It runs on seeds 31 to 34.
+
 Spike check
 ~~~~~~~~~~~
 
