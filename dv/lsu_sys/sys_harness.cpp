@@ -754,6 +754,9 @@ void System::sample() {
 
   if (!idle() && cycle - progress_ > watchdog) {
     stuck_ = true;
+    for (Insn *x : flight_)
+      fail("in flight: " + what(x) + (x->committed ? ", committed" : "") + (x->elem_seen ? ", beats seen" : "") +
+           ", rows written " + hex(x->rows_written) + (x->cpl_offer_cycle != UINT64_MAX ? ", record offered" : ""));
     fail("watchdog: nothing accepted, retired or killed for " + std::to_string(watchdog) + " cycles, " +
          std::to_string(flight_.size()) + " in flight, " + std::to_string(loads_out_) + " loads outstanding");
     progress_ = cycle;
