@@ -874,7 +874,8 @@ indices are random within the limits of the specification, and some bases and
 indices are misaligned or wrap past the top of the address space. The region
 has writable pages with D set and with D clear, read-only pages, holes,
 supervisor-inaccessible user pages and leaves whose PTE read errors, two PMP
-holes and two error lines. Memory latency is 1 to 12 cycles in any order and
+holes and two error lines, and a 2 MiB page beside it takes a tenth of the
+instructions. Memory latency is 1 to 12 cycles in any order and
 walks take 1 to 30 cycles. ``random_pressure`` adds back-pressure at every port
 and memory latency up to 40 cycles. ``random`` runs on seeds 1 to 12 and
 ``random_pressure`` on seeds 21 to 26.

@@ -9,6 +9,8 @@ namespace lsys {
 namespace {
 
 constexpr unsigned kPages = 40;
+constexpr uint64_t kSuperVa = kRandomVa + (2ull << 20);
+constexpr uint64_t kSuperPa = 0x200000000ull;
 
 struct RandomWorld {
   System &s;
@@ -55,6 +57,12 @@ struct RandomWorld {
     twin_root = s.tables.new_table();
     uint64_t leaf_table = s.tables.pte_addr(s.root, kRandomVa, 0) >> 12;
     s.tables.link(twin_root, kRandomVa, leaf_table);
+
+    // a 2 MiB page beside the region, in both spaces
+    uint64_t super = (kSuperPa >> 2) | kRw;
+    s.tables.write(s.tables.pte_addr(s.root, kSuperVa, 1), super);
+    s.tables.write(s.tables.pte_addr(twin_root, kSuperVa, 1), super);
+    for (unsigned i = 0; i < 512; ++i) s.leaf_of[(kSuperVa >> 12) + i] = 0;
 
     // pmp holes and erroring lines in pages that stay mapped
     s.env.pmp_deny.push_back({(frames[8] << 12) + 0x100, (frames[8] << 12) + 0x128});
@@ -143,6 +151,7 @@ lsum::Instr random_instr(Rng &r, lsum::Operands &o) {
     for (unsigned b = 0; b < si; ++b) o.index[(i * si + b) / 64][(i * si + b) % 64] = uint8_t(v >> (8 * b));
   }
   if (in.indexed()) in.base = kRandomVa + r.range(0, (kPages - 7) * 4096);
+  if (r.chance(0.1)) in.base = kSuperVa + ((in.base - kRandomVa) * 8) % 0x200000;
   return in;
 }
 
