@@ -886,6 +886,14 @@ The instructions in flight at a reset are dropped. A dropped store may have
 written any part of its fields, so the model then allows either value for
 those bytes, and it may have set D on its pages. It runs on seeds 31 to 34.
 
+``pte_store_fence`` covers the concurrent case of a vector store to a page
+table. A window page maps the leaf table of a data page, a load caches the
+data page's translation, a unit-stride store through the window rewrites its
+leaf PTE to a new frame, and after the store's completion record a fence
+covers the page (by address, or all entries). The loads and store that follow
+must use the new frame, and the page map that the model uses is rebuilt from
+the rewritten table.
+
 Spike check
 ~~~~~~~~~~~
 

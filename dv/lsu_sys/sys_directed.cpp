@@ -1,0 +1,59 @@
+#include <cinttypes>
+#include <cstdio>
+
+#include "sys_world.h"
+
+namespace lsys {
+
+namespace {
+
+// a vector store rewrites a leaf PTE through a window onto its table; after the store
+// completes and a fence covers the page, a load of the page must use the new frame
+bool pte_store_fence(uint64_t seed, const std::string &name) {
+  System s(seed, name);
+  map_region(s, kTargetVa, 4);
+  uint64_t page = kTargetVa + 0x2000;
+  uint64_t leaf = s.leaf_of[page >> 12];
+  uint64_t window = kTargetVa + 0x10000;
+  s.map_page(window, leaf & ~0xfffull, kRw);
+  start(s);
+  s.mem_lat_min = 3;
+  s.mem_lat_max = 9;
+  s.mem_any_order = true;
+
+  uint64_t frame = 0x300000000ull + (s.rng.range(0, 255) << 12);
+  for (int round = 0; round < 3 && !s.stuck(); ++round) {
+    lsum::Instr load = unit(false, 3, 0, 8, page + 0x40 * s.rng.range(0, 60));
+    s.issue(load, random_operands(s.rng));
+    s.drain();
+
+    lsum::Operands o = random_operands(s.rng);
+    uint64_t pte = ((frame >> 12) << 10) | kRw;
+    for (unsigned b = 0; b < 8; ++b) o.data[0][b] = uint8_t(pte >> (8 * b));
+    s.issue(unit(true, 3, 0, 1, window + (leaf & 0xfff)), o);
+    s.drain();
+
+    cvtm::Fence f;
+    f.rs1_nz = round != 1;
+    f.va = page + s.rng.range(0, 4095);
+    s.fence(f);
+    s.drain();
+    s.refresh_env();
+    if (s.env.pages[page >> 12].ppn != frame >> 12) s.fail("the walk of the rewritten PTE gives another frame");
+
+    s.issue(load, random_operands(s.rng));
+    s.issue(unit(true, 3, 1, 16, page + 0x400), random_operands(s.rng));
+    s.issue(load, random_operands(s.rng));
+    s.drain();
+    frame += 0x1000;
+  }
+  return s.finish();
+}
+
+const Register directed_regs[] = {
+    {"pte_store_fence", [](uint64_t seed) { return pte_store_fence(seed, "pte_store_fence"); }},
+};
+
+}  // namespace
+
+}  // namespace lsys
