@@ -8,10 +8,10 @@ DISASM = re.compile(r"^core\s+\d+: 0x([0-9a-f]+) \(0x[0-9a-f]+\)\s")
 COMMIT = re.compile(r"^core\s+\d+: \d 0x([0-9a-f]+) \(0x[0-9a-f]+\)(.*)$")
 STORE = re.compile(r"mem 0x([0-9a-f]+) 0x([0-9a-f]+)")
 PROBE_FIELDS = [
-    "seq", "satp", "region_va", "region_pages", "kind", "form", "store", "fof", "nf", "eew", "idx_eew", "emul",
+    "seq", "satp", "region_va", "region_pages", "deny0", "deny0_bytes", "deny1", "deny1_bytes", "kind", "form", "store", "fof", "nf", "eew", "idx_eew", "emul",
     "idx_emul", "masked", "evl", "vstart", "base", "stride", "trapped", "cause", "tval", "trap_vstart", "vl",
 ]
-INSN_FIELDS = PROBE_FIELDS[4:18]
+INSN_FIELDS = PROBE_FIELDS[8:22]
 
 
 def symbols(nm, elf):
@@ -76,6 +76,8 @@ def main():
                     satp = probe["satp"]
                     lines.append(f"ctx sv39 asid {(satp >> 44) & 0xFFFF} root 0x{satp & ((1 << 44) - 1):x}")
                     lines.append(f"region 0x{probe['region_va']:x} {probe['region_pages']}")
+                    for n in range(2):
+                        lines.append(f"deny 0x{probe[f'deny{n}']:x} {probe[f'deny{n}_bytes']}")
                     for address in range(sym["pt_pool"], sym["pt_pool_end"], 8):
                         value = memory.word(address)
                         if value:

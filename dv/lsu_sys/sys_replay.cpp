@@ -112,6 +112,11 @@ bool replay_file(const std::string &path) {
       words >> std::hex >> va >> std::dec >> pages;
       for (unsigned i = 0; i < pages; ++i) s.leaf_of[(va >> 12) + i] = 0;
       ok = !words.fail();
+    } else if (key == "deny") {
+      uint64_t pa = 0, bytes = 0;
+      words >> std::hex >> pa >> std::dec >> bytes;
+      s.env.pmp_deny.push_back({pa, pa + bytes});
+      ok = !words.fail();
     } else if (key == "pte") {
       uint64_t addr = 0, value = 0;
       words >> std::hex >> addr >> value;

@@ -31,6 +31,7 @@ typedef struct {
   uint64_t satp;
   uint64_t region_va;
   uint64_t region_pages;
+  uint64_t deny[2][2];
   uint64_t kind, form, store, fof, nf, eew, idx_eew, emul, idx_emul, masked, evl, vstart, base, stride;
   uint64_t trapped, cause, tval, trap_vstart, vl;
 } probe_t;
@@ -95,6 +96,21 @@ static void build_space(void) {
   probe.satp = satp;
   probe.region_va = REGION_VA;
   probe.region_pages = REGION_PAGES;
+}
+
+// two ranges that the PMP denies to supervisor accesses, inside mapped pages
+static void deny_ranges(void) {
+  uint64_t first = (uint64_t)(uintptr_t)scratch + 4096 * 12 + 0x300;
+  uint64_t second = (uint64_t)(uintptr_t)scratch + 4096 * 10 + 0x7c0;
+  uint64_t cfg = 0x18 | (0x18 << 8) | (0x1f << 16);
+  __asm__ volatile("csrw pmpaddr0, %0" ::"r"((first | 0x7f) >> 2));
+  __asm__ volatile("csrw pmpaddr1, %0" ::"r"((second | 0x1f) >> 2));
+  __asm__ volatile("csrw pmpaddr2, %0" ::"r"(-1ll));
+  __asm__ volatile("csrw pmpcfg0, %0\n\tsfence.vma" ::"r"(cfg));
+  probe.deny[0][0] = first;
+  probe.deny[0][1] = 256;
+  probe.deny[1][0] = second;
+  probe.deny[1][1] = 64;
 }
 
 static void fill_region(void) {
@@ -202,6 +218,7 @@ static void random_cases(unsigned count) {
 
 int main(void) {
   build_space();
+  deny_ranges();
   fill_region();
 
   // unit-stride, plain and segment, masked and with vstart
@@ -250,7 +267,15 @@ int main(void) {
   run(UNIT, PLAIN, 0, 0, 1, 0, 1, 0, 0, 128, 40, at(13, 0xfc0), 0);
   run(STRIDED, PLAIN, 0, 0, 1, 3, 0, 0, 1, 8, 2, at(4, 0x10), 4096);
 
-  random_cases(40);
+  // PMP denies: frame 12 is page 2 and frame 10 is page 7
+  run(UNIT, PLAIN, 0, 0, 1, 2, 1, 0, 0, 32, 0, at(2, 0x2c0), 0);
+  run(UNIT, PLAIN, 1, 0, 1, 3, 0, 0, 0, 8, 0, at(2, 0x3f0), 0);
+  run(UNIT, PLAIN, 0, 1, 1, 0, 1, 0, 0, 128, 0, at(7, 0x780), 0);
+  run(UNIT, PLAIN, 1, 0, 2, 2, 1, 0, 0, 16, 0, at(7, 0x780), 0);
+  run(STRIDED, PLAIN, 0, 0, 1, 3, 1, 0, 1, 16, 0, at(2, 0x0), 64);
+  run(IDX_ORD, PLAIN, 1, 0, 1, 2, 0, 1, 0, 16, 0, at(2, 0x200), 0);
+
+  random_cases(60);
 
   // the region as the probes left it
   volatile uint64_t *words = (volatile uint64_t *)scratch;
