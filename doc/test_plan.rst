@@ -903,7 +903,7 @@ inside mapped pages to supervisor accesses, fills the region, and runs 100
 vector loads and stores: unit-stride, segment, strided with negative and zero
 strides, ordered and unordered indexed, fault-only-first, whole-register and
 mask forms, masked and with ``vstart``. Of these, 33 end in a page fault, 14 in
-an access fault from the PMP, and some fault-only-first loads are trimmed. Each instruction is
+an access fault from the PMP, and three fault-only-first loads are trimmed. Each instruction is
 patched into one slot and run in M mode with MPRV set and MPP = S, so that its
 accesses are translated as supervisor accesses. Every element is aligned,
 because Spike traps misaligned elements. ``dv/lsu_sys/spike2case.py`` turns
