@@ -68,7 +68,11 @@ struct Stream {
 };
 
 bool report(System &s, const std::string &target, double measured, double required, bool at_least, bool ok) {
-  std::printf("target %s measured %.2f required %.2f\n", target.c_str(), measured, required);
+  if (measured >= 1e9) {
+    std::printf("target %s measured none required %.2f\n", target.c_str(), required);
+  } else {
+    std::printf("target %s measured %.2f required %.2f\n", target.c_str(), measured, required);
+  }
   bool met = at_least ? measured >= required : measured <= required;
   if (!met) s.fail("target " + target + " missed: measured " + std::to_string(measured));
   return s.finish() && ok && met;
