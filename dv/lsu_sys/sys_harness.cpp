@@ -270,8 +270,8 @@ void System::drive() {
   kill_valid_ = false;
   kill_insn_ = nullptr;
   if (trap_kill_after_) {
-    for (Insn *x : order_) {
-      if (x->id > trap_kill_after_->id && !x->retired && !x->killed && !x->committed) {
+    for (Insn *x : flight_) {
+      if (x->id > trap_kill_after_->id && !x->committed) {
         kill_insn_ = x;
         break;
       }
@@ -456,17 +456,23 @@ void System::retire(Insn *x, const lsum::Record &r) {
   }
 }
 
+// instructions that retired or were dropped from the program may still be in flight, so
+// both lists are walked
 void System::do_kill(Insn *victim) {
   ++kills;
-  for (Insn *y : order_) {
-    if (y->id < victim->id || y->accept_cycle >= cycle) continue;
-    y->discarded = true;
-    if (!y->retired && !y->killed) {
+  for (Insn *y : order_)
+    if (y->id >= victim->id && y->accept_cycle < cycle) y->discarded = true;
+  std::vector<Insn *> left;
+  for (Insn *y : flight_) {
+    if (y->id >= victim->id && y->accept_cycle < cycle) {
+      y->discarded = true;
       y->killed = true;
       y->kill_cycle = cycle;
-      flight_.erase(std::remove(flight_.begin(), flight_.end(), y), flight_.end());
+    } else {
+      left.push_back(y);
     }
   }
+  flight_ = left;
   progress_ = cycle;
   if (trace_) std::printf("%" PRIu64 " kill %s\n", cycle, what(victim).c_str());
 }
