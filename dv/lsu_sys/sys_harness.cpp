@@ -320,7 +320,8 @@ void System::drive() {
       Insn *x = holder_[t];
       if (x && !x->retired && !x->killed && cycle < x->clear_cycle) ord_clear_ &= uint8_t(~(1u << t));
     }
-    if (instr_valid_) ord_clear_ &= uint8_t(~(1u << next_tag_));
+    Insn *last = holder_[next_tag_];
+    if (instr_valid_ && (!last || last->retired || last->killed)) ord_clear_ &= uint8_t(~(1u << next_tag_));
   }
   d.ord_clear_i = ord_clear_;
 
