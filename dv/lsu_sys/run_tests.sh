@@ -14,9 +14,9 @@ if ! "$bin/lsu_sys" list > "$bin/names.txt"; then
 fi
 {
   awk '$1 !~ /^(random|reset_in_traffic)/ {print $1, 1}' "$bin/names.txt"
-  for seed in $(seq 1 12); do echo "random $seed"; done
-  for seed in $(seq 21 26); do echo "random_pressure $seed"; done
-  for seed in $(seq 31 34); do echo "reset_in_traffic $seed"; done
+  for seed in $(seq 1 40); do echo "random $seed"; done
+  for seed in $(seq 41 60); do echo "random_pressure $seed"; done
+  for seed in $(seq 61 68); do echo "reset_in_traffic $seed"; done
   for f in dv/tests/cases/*.lcase; do
     [ -f "$f" ] && echo "--replay $f"
   done
@@ -24,7 +24,7 @@ fi
 
 # each line runs one test and prints one PASS or FAIL line
 xargs -P "$jobs" -L 1 sh -c '
-  log="$0/$(echo "$1_$2" | tr "/." "__").log"
+  log="$0/$(echo "$1_$2" | sed "s/^--//" | tr "/." "__").log"
   if [ "$1" = "--replay" ]; then
     timeout 600 "'"$bin"'/lsu_sys" --replay "$2" > "$log" 2>&1
   else

@@ -875,11 +875,16 @@ void System::reset(unsigned cycles) {
 
 // the unit, Chaco-VTLB and every neighbour are reset together, so nothing outstanding survives
 void System::reset_in_traffic(unsigned cycles) {
-  for (Insn *x : order_) {
-    if (x->retired || x->killed) continue;
+  uint64_t oldest = UINT64_MAX;
+  for (Insn *x : flight_) {
     x->discarded = true;
     x->dropped = true;
+    oldest = std::min(oldest, x->id);
   }
+
+  // a younger instruction already flushed in the name of a dropped trap is never killed now
+  for (Insn *x : order_)
+    if (x->id > oldest && x->retired && x->record.outcome == lsum::Flush) x->discarded = true;
   flight_.clear();
   for (Insn *&h : holder_) h = nullptr;
   next_tag_ = 0;

@@ -151,6 +151,9 @@ lsum::Instr random_instr(Rng &r, lsum::Operands &o) {
     for (unsigned b = 0; b < si; ++b) o.index[(i * si + b) / 64][(i * si + b) % 64] = uint8_t(v >> (8 * b));
   }
   if (in.indexed()) in.base = kRandomVa + r.range(0, (kPages - 7) * 4096);
+
+  // fault-only-first loads that start shortly before a page boundary, to be trimmed there
+  if (in.fof && r.chance(0.6)) in.base = kRandomVa + 4096 * r.range(1, kPages - 1) - s * r.range(1, 24);
   if (r.chance(0.1)) in.base = kSuperVa + ((in.base - kRandomVa) * 8) % 0x200000;
   return in;
 }
@@ -183,14 +186,14 @@ bool random_test(uint64_t seed, const std::string &name, bool pressure) {
     s.instr_gap_p = 0.2;
   }
 
-  for (int batch = 0; batch < 5 && !s.stuck(); ++batch) {
+  for (int batch = 0; batch < 25 && !s.stuck(); ++batch) {
     for (int n = 0; n < 40; ++n) {
       lsum::Operands o;
       lsum::Instr in = random_instr(s.rng, o);
       s.issue(in, o);
     }
     while (!s.idle() && !s.stuck()) {
-      if (s.rng.chance(0.006)) {
+      if (s.rng.chance(0.002)) {
         std::vector<Insn *> open;
         for (const auto &x : s.insns())
           if (x->accepted && !x->retired && !x->killed && !x->committed && x->accept_cycle < s.cycle)
@@ -207,8 +210,8 @@ bool random_test(uint64_t seed, const std::string &name, bool pressure) {
         s.fence(f);
       }
       s.tick();
-      if (s.cycle > 400000) {
-        s.fail("random run did not finish in 400000 cycles");
+      if (s.cycle > 2000000) {
+        s.fail("random run did not finish in 2000000 cycles");
         break;
       }
     }
