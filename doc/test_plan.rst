@@ -868,23 +868,24 @@ figure is missed.
 Random tests
 ~~~~~~~~~~~~
 
-``random`` runs five batches of 40 instructions over a 40-page region. Forms,
+``random`` runs 25 batches of 40 instructions over a 40-page region. Forms,
 element widths, field counts, EMUL, ``evl``, ``vstart``, masks, strides and
 indices are random within the limits of the specification, and some bases and
-indices are misaligned or wrap past the top of the address space. The region
+indices are misaligned or wrap past the top of the address space. Most
+fault-only-first loads start a few fields before a page boundary. The region
 has writable pages with D set and with D clear, read-only pages, holes,
 supervisor-inaccessible user pages and leaves whose PTE read errors, two PMP
 holes and two error lines, and a 2 MiB page beside it takes a tenth of the
 instructions. Memory latency is 1 to 12 cycles in any order and
 walks take 1 to 30 cycles. ``random_pressure`` adds back-pressure at every port
-and memory latency up to 40 cycles. ``random`` runs on seeds 1 to 12 and
-``random_pressure`` on seeds 21 to 26.
+and memory latency up to 40 cycles. ``random`` runs on seeds 1 to 40 and
+``random_pressure`` on seeds 41 to 60.
 
 ``reset_in_traffic`` resets both blocks and every port model together three
 times in the middle of random traffic, writes the context again and goes on.
 The instructions in flight at a reset are dropped. A dropped store may have
 written any part of its fields, so the model then allows either value for
-those bytes, and it may have set D on its pages. It runs on seeds 31 to 34.
+those bytes, and it may have set D on its pages. It runs on seeds 61 to 68.
 
 ``pte_store_fence`` covers the concurrent case of a vector store to a page
 table. A window page maps the leaf table of a data page, a load caches the
