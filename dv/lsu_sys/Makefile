@@ -21,6 +21,7 @@ VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
 all: $(BUILD)/lsu_sys
 
 $(BUILD)/lsu_sys: $(SOURCES) $(TB_CPP) $(TB_HDR)
+	@mkdir -p $(BUILD)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/obj -f rtl/cvt.f $(LSU_FILES) $(TOP_SV) $(TB_CPP) -o $@
 
 test: $(BUILD)/lsu_sys
