@@ -803,19 +803,31 @@ Harness
 Each instruction is checked once every older one in program order is settled,
 so a load is compared with memory as it stood at its place in the program. A
 killed instruction, and every instruction younger than a trap, is dropped from
-the program and must leave no trace in memory. The harness also fails a run
-on a failed assertion, a payload changed before its transfer, a tag out of ring
-order or reused in flight, an operand request outside the instruction's groups
-or repeated, a row written twice or after the completion record, a write to a
-byte outside the body, a store beat before its commit, a memory request over a
-PMP-denied range, with no byte enabled, reusing an outstanding load
-identifier, from no instruction whose ordering bit was high in an earlier
-cycle, or a store request from no committed store, an ``ord_pending_o`` bit
-high for a load or while the store's record is offered, and 20,000 cycles with
-no acceptance, completion or kill while work is pending. At the end the whole
-memory is compared with the model, and the D bit of every writable page that
-was mapped with D clear is compared with the pages that performed stores must
-or may have dirtied.
+the program and must leave no trace in memory. At the end the whole memory is
+compared with the model, and so is the D bit of every writable page that was
+mapped with D clear. The harness also fails a run on any of these:
+
+- a failed assertion, or a payload changed or withdrawn before its transfer,
+- a valid or ready output high in reset, or the instruction port not ready
+  with tag 0 in the first cycle after it,
+- a tag out of ring order, or given while its previous instruction is in
+  flight,
+- an operand request outside the instruction's groups, or a mask or store
+  data row requested twice,
+- a row written twice, after the completion record, for a store, or with a
+  byte enabled outside the body,
+- a completion record or register write first offered after the kill of its
+  instruction, or a second completion record,
+- a store beat before the store's commit,
+- a memory request with no byte enabled, over a PMP-denied range, reusing an
+  outstanding load identifier, while no instruction in flight has seen its
+  ordering bit high in an earlier cycle, or a store request while no committed
+  store is in flight,
+- a PMP range that leaves its line,
+- an ``ord_pending_o`` bit high for a load, for a tag never held, in the
+  acceptance cycle or while the store's record is offered, or low in the cycle
+  after a store's acceptance,
+- 20,000 cycles with no acceptance, completion or kill while work is pending.
 
 Targets
 ~~~~~~~
@@ -903,18 +915,18 @@ with two holes, a read-only page and a user page, has the PMP deny two ranges
 inside mapped pages to supervisor accesses, fills the region, and runs 100
 vector loads and stores: unit-stride, segment, strided with negative and zero
 strides, ordered and unordered indexed, fault-only-first, whole-register and
-mask forms, masked and with ``vstart``. Of these, 33 end in a page fault, 14 in
-an access fault from the PMP, and three fault-only-first loads are trimmed. Each instruction is
-patched into one slot and run in M mode with MPRV set and MPP = S, so that its
-accesses are translated as supervisor accesses. Every element is aligned,
+mask forms, masked and with ``vstart``. Of these, 33 end in a page fault, 14
+in an access fault from the PMP, and three fault-only-first loads are trimmed.
+Each instruction is patched into one slot and run in M mode with MPRV set and
+MPP = S, so that its accesses are translated as supervisor accesses. Every element is aligned,
 because Spike traps misaligned elements. ``dv/lsu_sys/spike2case.py`` turns
 Spike's commit log into a case file with the page tables, the initial region,
 each instruction with its operand registers, Spike's destination group, trap
 cause, tval and ``vstart`` or trimmed ``vl``, and the final region. The
-testbench replays the file one instruction at a time and compares the
-completion record, the register bytes of segments below the fault (the body
-bytes of a mask load only, whose tail is agnostic) and the final memory with
-Spike's, besides the usual checks against the model. Spike gives no cause or
+testbench replays the file one instruction at a time and compares with
+Spike's the completion record, the body bytes of segments below the fault, the
+bytes outside the body (except the tail of a mask load, which is agnostic) and
+the final memory, besides the usual checks against the model. Spike gives no cause or
 tval for a trim, so only the outcome and the new ``vl`` are compared then.
 ``make -C dv/lsu_sys spike`` builds the program with the RISC-V cross
 compiler, runs Spike and replays the log. The case file is also kept in
