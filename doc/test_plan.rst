@@ -899,6 +899,11 @@ The instructions in flight at a reset are dropped. A dropped store may have
 written any part of its fields, so the model then allows either value for
 those bytes, and it may have set D on its pages. It runs on seeds 61 to 68.
 
+``same_lines`` runs 400 single-register instructions of every form, loads and
+stores alternating at random, on the four lines around a page boundary, with
+duplicate and overlapping indices and strides from -8 to 8, while the data
+cache answers in any order after 1 to 24 cycles. It runs on seeds 71 to 74.
+
 ``pte_store_fence`` covers the concurrent case of a vector store to a page
 table. A window page maps the leaf table of a data page, a load caches the
 data page's translation, a unit-stride store through the window rewrites its

@@ -13,10 +13,11 @@ if ! "$bin/lsu_sys" list > "$bin/names.txt"; then
   exit 1
 fi
 {
-  awk '$1 !~ /^(random|reset_in_traffic)/ {print $1, 1}' "$bin/names.txt"
+  awk '$1 !~ /^(random|reset_in_traffic|same_lines)/ {print $1, 1}' "$bin/names.txt"
   for seed in $(seq 1 40); do echo "random $seed"; done
   for seed in $(seq 41 60); do echo "random_pressure $seed"; done
   for seed in $(seq 61 68); do echo "reset_in_traffic $seed"; done
+  for seed in $(seq 71 74); do echo "same_lines $seed"; done
   for f in dv/tests/cases/*.lcase; do
     [ -f "$f" ] && echo "--replay $f"
   done

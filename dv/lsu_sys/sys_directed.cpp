@@ -50,7 +50,38 @@ bool pte_store_fence(uint64_t seed, const std::string &name) {
   return s.finish();
 }
 
+// loads and stores of every form on a few lines, with duplicate indices, in any response order
+bool same_lines(uint64_t seed, const std::string &name) {
+  System s(seed, name);
+  map_region(s, kTargetVa, 2);
+  start(s);
+  s.mem_lat_min = 1;
+  s.mem_lat_max = 24;
+  s.mem_any_order = true;
+  s.commit_delay_max = 2;
+  for (int n = 0; n < 400; ++n) {
+    lsum::Instr in;
+    lsum::Operands o = random_operands(s.rng);
+    in.form = lsum::Form(s.rng.range(0, 3));
+    in.store = s.rng.chance(0.5);
+    in.eew = unsigned(s.rng.range(0, 3));
+    in.emul = 0;
+    in.nf = 1;
+    in.evl = unsigned(s.rng.range(1, 64u >> in.eew));
+    in.base = kTargetVa + 0xfc0 + s.rng.range(0, 0x60);
+    in.stride = uint64_t(int64_t(s.rng.range(0, 16)) - 8);
+    in.masked = s.rng.chance(0.2);
+    in.idx_eew = 0;
+    in.idx_emul = 0;
+    for (auto &b : o.index[0]) b = uint8_t(s.rng.range(0, 7) * 8 + (s.rng.chance(0.3) ? s.rng.range(1, 7) : 0));
+    s.issue(in, o);
+  }
+  s.drain();
+  return s.finish();
+}
+
 const Register directed_regs[] = {
+    {"same_lines", [](uint64_t seed) { return same_lines(seed, "same_lines"); }},
     {"pte_store_fence", [](uint64_t seed) { return pte_store_fence(seed, "pte_store_fence"); }},
 };
 
