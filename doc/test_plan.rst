@@ -900,7 +900,7 @@ written any part of its fields, so the model then allows either value for
 those bytes, and it may have set D on its pages. It runs on seeds 61 to 68.
 
 ``same_lines`` runs 400 single-register instructions of every form, loads and
-stores alternating at random, on the four lines around a page boundary, with
+stores alternating at random, on the few lines around a page boundary, with
 duplicate and overlapping indices and strides from -8 to 8, while the data
 cache answers in any order after 1 to 24 cycles. It runs on seeds 71 to 74.
 
