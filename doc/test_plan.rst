@@ -562,8 +562,10 @@ transfers happen:
   expects at the expected addresses, and a store sends none before commit,
 - no first beat follows a kill before the records of the killed instructions
   that offered a beat, and nothing new of a killed instruction is offered,
-- a completion record follows its translation record, and no register write
-  or beat of an instruction follows its completion record,
+- a completion record follows its translation record and the responses of
+  its loads (a read is counted against a load when exactly one load in
+  flight owns all its bytes), and no register write or beat of an
+  instruction follows its completion record,
 - register writes touch body bytes only, each row at most once,
 - no memory request reaches a PMP-denied byte, writes only bytes that a store
   in flight may write, and leaves only while the instruction's ordering
@@ -576,9 +578,10 @@ transfers happen:
 Tests
 ~~~~~
 
-Every directed test runs on seed 1. ``random`` runs on seeds 1 to 12,
-``random_faults`` and ``random_kill`` on seeds 1 to 8, and ``random_reset`` on
-seeds 1 to 6. ``model_check`` checks the model alone against worked examples.
+Every directed test runs on seed 1. ``random``, ``random_faults`` and
+``random_kill`` run on seeds 1 to 40, ``random_eager`` and ``random_reset`` on
+seeds 1 to 24, and ``random_long`` on seeds 1 to 8. A random program holds 300
+operations, about a quarter of them scalar, and ``random_long`` holds 3,000. ``model_check`` checks the model alone against worked examples.
 
 .. list-table::
    :header-rows: 1
@@ -605,6 +608,9 @@ seeds 1 to 6. ``model_check`` checks the model alone against worked examples.
    * - ``fault_translation``, ``fault_pmp``, ``fault_response``,
        ``fault_wrap``
      - each fault source on every form, second parts included
+   * - ``rows_before_record``
+     - ordered gathers over two rows alternating with one-segment gathers of
+       five fields, every row written before the completion record
    * - ``scalar_ordering``
      - scalar stores before vector accesses, scalar loads after vector
        stores
@@ -613,8 +619,16 @@ seeds 1 to 6. ``model_check`` checks the model alone against worked examples.
    * - ``random``, ``random_faults``
      - random programs of every form with back-pressure at every port, the
        second over faulting pages, PMP holes and error lines
+   * - ``random_eager``
+     - random programs over faults in which the core commits every
+       instruction in the cycle after its acceptance, so a committed store
+       behind a trap is performed or flushed
    * - ``random_kill``, ``random_reset``
-     - random programs with kills and traps, and with resets under traffic
+     - random programs with kills and traps, and with four resets under
+       traffic
+   * - ``random_long``
+     - long programs with faults and rare kills, committed at acceptance on
+       odd seeds
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
@@ -632,10 +646,11 @@ Design review cases
        committed store and a load; a load that traps on a PMP deny while a
        later field walks slowly into a translation fault
    * - L2
-     - ``l2_kill_unsent``, ``l2_kill_held_beat``, ``l2_no_active_field``
+     - ``l2_kill_unsent``, ``l2_kill_held_beat``, ``l2_kill_between_beats``,
+       ``l2_no_active_field``
      - a store waiting for commit and three loads killed before any beat; a
-       kill while the element port holds a beat; instructions with no
-       active field
+       kill while the element port holds a beat; a kill in the cycle a
+       middle beat is taken; instructions with no active field
    * - L3
      - ``l3_tag_reuse_in_flight``
      - kills with operand data in flight and register writes held, gathers
@@ -650,7 +665,8 @@ Design review cases
        indices
    * - L6
      - ``l6_segment_unpack_rate``
-     - NF 8, EEW 32 segment loads and stores, fields a cycle
+     - unit-stride segment loads and stores of NF 2, 3, 4 and 8 and EEW 8
+       and 32, fields a cycle for each
    * - L7
      - ``l7_store_then_scalar_load``
      - vector store, then scalar loads and stores on the same line
@@ -682,7 +698,8 @@ Design review cases
 
 The rate tests check the figures of the specification's targets with the
 testbench's translation model (eight cycles, always ready) in place of
-Chaco-VTLB, and print each figure. They are a block-level check. The targets
+Chaco-VTLB, one run for each width, form and direction, and print each
+figure. They are a block-level check. The targets
 themselves are measured with Chaco-VTLB connected, which this testbench does
 not do.
 

@@ -36,6 +36,30 @@ void unit_stride() {
   expect(p.fields[1].row_byte == 4 && p.fields[1].parts[0].pa == 0x81000, "unit: field 1 address");
 }
 
+void page_leaders() {
+  Env env;
+  env.map(0x1000, 0x9000, 3);
+  Operands ops;
+  Instr in;
+  in.eew = 3;
+  in.emul = 3;
+  in.evl = 64;
+  in.base = 0x1ffc;
+  Plan p = plan(in, ops, env);
+  expect(p.sent.size() == 1 && p.sent[0] == 0, "leaders: field 0 leads both pages");
+  in.masked = true;
+  ops.mask.fill(0xff);
+  ops.mask[0] = 0xfe;
+  p = plan(in, ops, env);
+  expect(p.sent.size() == 1 && p.sent[0] == 1, "leaders: field 1 leads the upper page, the lower has none");
+  in.evl = 512;
+  in.eew = 0;
+  in.masked = false;
+  in.base = 0x1f00;
+  p = plan(in, ops, env);
+  expect(p.sent.size() == 2 && p.sent[1] == 0x100, "leaders: byte run over two pages");
+}
+
 void strided_negative() {
   Env env = flat();
   Operands ops;
@@ -128,15 +152,51 @@ void response_error() {
          "response: lowest field part in the error line");
 }
 
+void dirty_pages() {
+  Env env;
+  env.map(0x20000, 0x60000, 8, false);
+  env.fault_page(0x25000, LoadPage, StorePage);
+  env.pmp_deny.push_back({0x62ff8, 0x63000});
+  Operands ops;
+  Instr in;
+  in.form = Form::Strided;
+  in.store = true;
+  in.eew = 3;
+  in.evl = 8;
+  in.base = 0x20ff8;
+  in.stride = 0x1000;
+  Plan p = plan(in, ops, env);
+  // field 2 on page 0x22000 is denied, fields 3 and 4 may still have set D, field 5 faults in translation
+  expect(p.fault.source == Source::Pmp && p.fault.k == 2, "dirty: PMP deny at field 2");
+  expect(p.d_required.size() == 2 && p.d_required.count(0x20) && p.d_required.count(0x21) && p.d_required.count(0x22) == 0,
+         "dirty: pages of fields 0 and 1 must be dirty");
+  expect(p.d_allowed.count(0x22) && p.d_allowed.count(0x24) && !p.d_allowed.count(0x25) && !p.d_allowed.count(0x26),
+         "dirty: pages up to the translation fault may be dirty");
+
+  Env top;
+  top.map(0xfffffffffffff000ull, 0x70000, 1, false);
+  top.map(0, 0x71000, 1, false);
+  Instr wrap = in;
+  wrap.form = Form::Strided;
+  wrap.base = 0xfffffffffffffff0ull;
+  wrap.stride = 0x6;
+  wrap.evl = 4;
+  p = plan(wrap, ops, top);
+  expect(p.fault.source == Source::Wrap && p.fault.k == 2 && p.d_allowed.count(0) == 0,
+         "dirty: nothing at or above a wrapping field");
+}
+
 }  // namespace
 
 int main() {
   unit_stride();
+  page_leaders();
   strided_negative();
   indexed_zero_extend();
   segment_fault();
   wrap_and_pmp();
   response_error();
+  dirty_pages();
   std::printf("%s model_check\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
 }

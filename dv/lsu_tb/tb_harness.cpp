@@ -137,7 +137,10 @@ Harness::Harness(const std::string &test_name, uint64_t seed)
   dut_ = std::make_unique<Vlsu_tb_top>(ctxp_.get(), "tb");
   if (sizeof(dut_->result_pa_i) != 8 * kPaW / 8 || sizeof(dut_->elem_idx_o) != 12)
     fail("port widths differ from the ones the testbench packs");
+  // the reset must fall to reach flops that start from random values
   dut_->clk_i = 0;
+  dut_->rst_ni = 1;
+  dut_->eval();
   dut_->rst_ni = 0;
   dut_->eval();
 }
@@ -348,8 +351,8 @@ bool Harness::run_until(const std::function<bool()> &done, uint64_t max_cycles) 
 bool Harness::program_done() const { return dispatch_ == program_.size() && eval_ == program_.size(); }
 
 bool Harness::idle() const {
-  for (const auto &v : vecs_)
-    if (v->in_flight()) return false;
+  for (const VecOp *v : owner_)
+    if (v && v->in_flight()) return false;
   return groups_.empty() && xorder_.empty() && loads_.empty() && !rsp_valid_ && opq_.empty() && !held_cpl_.valid &&
          !held_elem_.valid && !held_mem_.valid && !held_rfwr_.valid && !held_opreq_.valid;
 }
@@ -680,9 +683,10 @@ bool Harness::settled(const VecOp *older, uint64_t entered, bool same_cycle) con
   return true;
 }
 
+// operations before the first unchecked one are settled, so the scans start there
 bool Harness::commit_allowed(const VecOp *op) const {
   size_t at = position(op);
-  for (size_t p = 0; p < at; ++p) {
+  for (size_t p = eval_; p < at; ++p) {
     const Op &o = program_[p];
     if (o.vec) {
       if (!settled(o.vec, op->accept_cycle, false)) return false;
@@ -704,7 +708,7 @@ void Harness::core_decide() {
     trap_kills_.pop_front();
     for (size_t p = at + 1; p < program_.size() && !kill; ++p) {
       VecOp *v = program_[p].vec;
-      if (v && v->in_flight() && v->accept_cycle < cycle) kill = v;
+      if (v && v->in_flight() && v->accept_cycle < cycle && !v->committed) kill = v;
     }
   }
   if (!kill && forced_kill_) {
@@ -714,8 +718,11 @@ void Harness::core_decide() {
   }
   if (!kill && knobs.kill_p > 0 && rng.chance(knobs.kill_p)) {
     std::vector<VecOp *> cand;
-    for (auto &v : vecs_)
-      if (v->in_flight() && !v->committed && v->accept_cycle < cycle) cand.push_back(v.get());
+    for (VecOp *v : owner_)
+      if (v && v->in_flight() && !v->committed && v->accept_cycle < cycle) cand.push_back(v);
+    std::sort(cand.begin(), cand.end(), [&](VecOp *a, VecOp *b) { return position(a) < position(b); });
+    // half of the kills spare the oldest, so a commit can meet a kill
+    if (cand.size() > 1 && rng.chance(0.5)) cand.erase(cand.begin());
     if (!cand.empty()) kill = cand[rng.next() % cand.size()];
   }
   if (kill) {
@@ -726,13 +733,9 @@ void Harness::core_decide() {
 
   // commit of the oldest uncommitted instruction
   VecOp *oldest = nullptr;
-  for (auto &v : vecs_) {
-    if (v->in_flight() && !v->committed) {
-      oldest = v.get();
-      break;
-    }
-  }
-  if (oldest && oldest != kill && oldest->accept_cycle < cycle && rng.chance(knobs.commit_p) &&
+  for (VecOp *v : owner_)
+    if (v && v->in_flight() && !v->committed && (!oldest || position(v) < position(oldest))) oldest = v;
+  if (oldest && oldest != kill && oldest->accept_cycle < cycle && !oldest->cpl_offered && rng.chance(knobs.commit_p) &&
       (knobs.eager_commit || commit_allowed(oldest))) {
     commit_now_ = true;
     commit_tag_ = unsigned(oldest->tag);
@@ -745,7 +748,7 @@ void Harness::core_decide() {
 
   // ordering inputs
   size_t store_open = program_.size();
-  for (size_t p = 0; p < program_.size(); ++p) {
+  for (size_t p = eval_; p < program_.size(); ++p) {
     const ScalarOp *s = program_[p].scalar;
     if (s && s->store && !s->performed && !s->squashed) {
       store_open = p;
@@ -808,13 +811,13 @@ void Harness::dispatch_scalars() {
 void Harness::core_scalar() {
   dispatch_scalars();
   bool older_store_open = false;
-  for (size_t p = 0; p < dispatch_; ++p) {
+  for (size_t p = eval_; p < dispatch_; ++p) {
     const Op &o = program_[p];
     if (o.vec) continue;
     ScalarOp *s = o.scalar;
     if (s->performed || s->squashed) continue;
     bool go = cycle >= s->ready_cycle && !older_store_open && rng.chance(knobs.scalar_p);
-    for (size_t q = 0; go && q < p; ++q) {
+    for (size_t q = eval_; go && q < p; ++q) {
       const VecOp *v = program_[q].vec;
       if (!v || v->killed || v->dropped) continue;
       if (s->store) {
@@ -1272,6 +1275,10 @@ void Harness::completion_offer(const Sample &s) {
       fail(format("completion record of instruction %u before its translation record", op->id));
     if (op->in.store && ((s.ord_pending >> s.cpl_tag) & 1) && !op->killed)
       fail(format("completion record of store %u while its ordering output is high", op->id));
+    bool waiting = rsp_valid_ && rsp_.op == op;
+    for (const Load &l : loads_) waiting = waiting || l.op == op;
+    if (waiting && !op->killed)
+      fail(format("completion record of instruction %u while one of its loads is outstanding", op->id));
   }
 }
 
@@ -1306,10 +1313,13 @@ void Harness::mem_request(const Sample &s, bool fresh) {
   if (fresh && !(any_kill_ && last_kill_cycle_ + 2 >= cycle)) {
     const VecOp *waiting = nullptr;
     bool older_busy = false;
-    for (const auto &v : vecs_) {
-      if (!v->in_flight()) continue;
+    std::vector<const VecOp *> live;
+    for (const VecOp *v : owner_)
+      if (v && v->in_flight()) live.push_back(v);
+    std::sort(live.begin(), live.end(), [&](const VecOp *a, const VecOp *b) { return position(a) < position(b); });
+    for (const VecOp *v : live) {
       if (!v->ord_seen || v->ord_seen_cycle >= cycle) {
-        waiting = v.get();
+        waiting = v;
         break;
       }
       if (!v->cpl_offered) older_busy = true;
@@ -1338,8 +1348,9 @@ void Harness::mem_request(const Sample &s, bool fresh) {
       if (!((s.mem_be >> j) & 1)) continue;
       uint64_t pa = base + j;
       bool owned = false;
-      for (const auto &v : vecs_)
-        if (v->in.store && v->committed && v->in_flight() && !v->xflushed && v->plan.write_bytes.count(pa)) owned = true;
+      for (const VecOp *v : owner_)
+        if (v && v->in.store && v->committed && v->in_flight() && !v->xflushed && v->plan.write_bytes.count(pa))
+          owned = true;
       if (!owned) fail(format("memory write of byte 0x%" PRIx64 ", which no store in flight may write", pa));
       mem_[pa] = s.mem_data[j];
     }
@@ -1347,12 +1358,17 @@ void Harness::mem_request(const Sample &s, bool fresh) {
   }
 
   ++mem_reads;
+  std::vector<const VecOp *> holders;
+  for (const VecOp *v : owner_)
+    if (v && !v->in.store && (v->in_flight() || (v->killed && held_mem_.since <= v->kill_cycle)) && !v->xflushed)
+      holders.push_back(v);
+  std::vector<const VecOp *> whole = holders;
   for (unsigned j = 0; j < 64; ++j) {
     if (!((s.mem_be >> j) & 1)) continue;
     bool owned = false;
-    for (const auto &v : vecs_)
-      if (!v->in.store && (v->in_flight() || (v->killed && !v->rec_sent)) && !v->xflushed && v->read_bytes.count(base + j))
-        owned = true;
+    for (const VecOp *v : holders) owned = owned || v->read_bytes.count(base + j);
+    whole.erase(std::remove_if(whole.begin(), whole.end(), [&](const VecOp *v) { return !v->read_bytes.count(base + j); }),
+                whole.end());
     if (!owned) {
       fail(format("memory read of byte 0x%" PRIx64 ", which no load in flight reads", base + j));
       break;
@@ -1368,6 +1384,7 @@ void Harness::mem_request(const Sample &s, bool fresh) {
   for (unsigned j = 0; j < 64; ++j) l.data[j] = uint8_t(memory(base + j));
   l.err = env.error_line(base);
   l.due = cycle + rng.range(knobs.mem_lat_min, knobs.mem_lat_max);
+  if (whole.size() == 1) l.op = whole.front();
   loads_.push_back(l);
   if (loads_.size() + rsp_valid_ >= 16) cover("loads_outstanding_16");
 }
@@ -1433,9 +1450,10 @@ void Harness::evaluate(VecOp &v) {
     fail(format("instruction %u (%s): completion %s, model %s", v.id, v.in.text().c_str(), v.cpl.text().c_str(),
                 want.text().c_str()));
   if (v.xflushed) {
-    if (v.flushed_by && v.flushed_by->killed)
-      fail(format("instruction %u flushed in the name of killed instruction %u", v.id, v.flushed_by->id));
-    if (v.committed) fail(format("committed instruction %u flushed", v.id));
+    if (v.flushed_by && v.flushed_by->killed && v.flushed_by->kill_cycle < v.first_beat_cycle)
+      fail(format("instruction %u flushed in the name of instruction %u, killed before its first beat", v.id,
+                  v.flushed_by->id));
+    if (v.committed && !knobs.eager_commit) fail(format("committed instruction %u flushed", v.id));
     return;
   }
   if (v.cpl.outcome == lsum::Flush) return;

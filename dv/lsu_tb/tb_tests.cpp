@@ -1,5 +1,7 @@
 #include <cinttypes>
 #include <cstdio>
+#include <functional>
+#include <string>
 
 #include "tb.h"
 
@@ -30,6 +32,7 @@ void hazards(Harness &h) {
   h.env.pages[lsum::vpn(kVa + 12 * 4096)].dirty = false;
   h.env.pmp_deny.push_back({pa_of(h, kVa + 6 * 4096 + 0x200), pa_of(h, kVa + 6 * 4096 + 0x210)});
   h.env.pmp_deny.push_back({pa_of(h, kVa + 21 * 4096 + 0x7f0), pa_of(h, kVa + 21 * 4096 + 0x7f1)});
+  h.env.pmp_deny.push_back({pa_of(h, kVa + 22 * 4096 + 0x400), pa_of(h, kVa + 22 * 4096 + 0x402)});
   h.env.error_lines.insert(pa_of(h, kVa + 14 * 4096 + 0x340) / 64);
   h.env.error_lines.insert(pa_of(h, kVa + 29 * 4096 + 0xfc0) / 64);
 }
@@ -219,6 +222,17 @@ double rate(const Harness &h, uint64_t amount) {
 bool figure(const char *what, double got, double target) {
   std::printf("figure %s %.2f (target %.2f, measured with the testbench translation model)\n", what, got, target);
   return got >= target;
+}
+
+// one target run on ideal ports, where build returns the amount moved
+bool rate_run(uint64_t seed, const std::string &tag, unsigned mem_lat, double target,
+              const std::function<uint64_t(Harness &)> &build) {
+  Harness h(tag, seed);
+  world(h);
+  ideal_ports(h, mem_lat);
+  uint64_t amount = build(h);
+  bool ok = h.finish();
+  return figure(tag.c_str(), rate(h, amount), target) && ok;
 }
 
 }  // namespace
@@ -448,6 +462,8 @@ static Register faults_pmp("fault_pmp", "PMP denies on every form, first and sec
     Instr seg = strided(store, 1, 8, hole - 0x40, 0x10, 0);
     seg.nf = 4;
     add(h, seg);
+    add(h, unit(store, 3, 16, kVa + 22 * 4096 + 0x400 - 0x44, 1));
+    add(h, strided(store, 2, 8, kVa + 22 * 4096 + 0x400 - 0x2 - 3 * 0x30, 0x30, 0));
   }
   return done(h);
 });
@@ -539,9 +555,18 @@ static Register l1b("l1_pmp_trap_before_record", "load traps on a PMP deny, a la
   hazards(h);
   h.knobs.miss_p = 0.3;
   h.knobs.miss_lat = 80;
-  add(h, strided(false, 3, 20, kVa + 6 * 4096 + 0x200 - 3 * 0x400, 0x400, 1));
+  VecOp *ld = add(h, strided(false, 3, 20, kVa + 6 * 4096 + 0x200 - 3 * 0x400, 0x400, 1));
   add(h, unit(true, 3, 8, kVa + 0x3000, 0));
   add(h, unit(false, 3, 8, kVa + 0x3000, 0));
+  h.knobs.commit_p = 1;
+  h.start();
+  h.run_until([&] { return ld->accepted || h.failed(); }, 200);
+
+  // the store is the handler's first instruction, sent once the trap is taken
+  h.hold_dispatch = true;
+  h.run_until([&] { return ld->retired || h.failed(); }, 3000);
+  if (ld->cpl.outcome != lsum::Trap) h.fail("the load did not trap");
+  h.hold_dispatch = false;
   return done(h);
 });
 
@@ -587,6 +612,27 @@ static Register l2b("l2_kill_held_beat", "kill while a beat is held by a stalled
   h.knobs.commit_p = 0.6;
   h.hold_dispatch = false;
   for (int n = 0; n < 4; ++n) add(h, unit(n % 2, 3, 64, kVa + 0x6000, 3));
+  return done(h);
+});
+
+static Register l2d("l2_kill_between_beats", "kill in the cycle a middle beat of a gather is taken", [](uint64_t seed) {
+  Harness h("l2_kill_between_beats", seed);
+  world(h);
+  Instr g = indexed(false, false, 3, 3, 64, kVa + 0x1000, 3, 3);
+  lsum::Operands ops = h.random_operands(g);
+  for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, i * 192);
+  VecOp *gather = h.vec(g, ops);
+  h.vec(unit(false, 3, 64, kVa + 0x6000, 3));
+  h.knobs.commit_p = 0;
+  h.start();
+  h.run_until([&] { return gather->accepted || h.failed(); }, 200);
+  h.hold_dispatch = true;
+  h.run_until([&] { return gather->sent_pos >= 16 || h.failed(); }, 2000);
+  h.kill_now(gather);
+  h.run(2);
+  if (!gather->killed) h.fail("the gather was not killed");
+  h.knobs.commit_p = 0.6;
+  h.hold_dispatch = false;
   return done(h);
 });
 
@@ -661,6 +707,21 @@ static Register l4("l4_late_responses", "response error and PMP deny mid-gather 
   return done(h);
 });
 
+static Register rows("rows_before_record", "every row of multi-row loads written before the completion record",
+                     [](uint64_t seed) {
+  Harness h("rows_before_record", seed);
+  world(h);
+  busy_ports(h);
+  for (unsigned n = 0; n < 12; ++n) {
+    Instr g = indexed(false, true, 0, 0, 125, kVa + 0x200, 2, 1);
+    add(h, g, index_ops(h, g, 0x100, 1));
+    Instr s = indexed(false, false, 1, 1, 1, kVa + 0x3e0, 0, 2);
+    s.nf = 5;
+    add(h, s, index_ops(h, s, 0x100, 1));
+  }
+  return done(h);
+});
+
 static Register l5("l5_coalesced_gather", "gathers of one line with permuted, repeated and masked indices",
                    [](uint64_t seed) {
   Harness h("l5_coalesced_gather", seed);
@@ -683,21 +744,29 @@ static Register l5("l5_coalesced_gather", "gathers of one line with permuted, re
   return done(h);
 });
 
-static Register l6("l6_segment_unpack_rate", "segment loads and stores NF 8, EEW 32: data and fields a cycle",
+static Register l6("l6_segment_unpack_rate", "segment loads and stores, NF 2, 3, 4 and 8, EEW 8 and 32: fields a cycle",
                    [](uint64_t seed) {
-  Harness h("l6_segment_unpack_rate", seed);
-  world(h);
-  ideal_ports(h, 6);
-  uint64_t fields = 0;
-  for (unsigned n = 0; n < 16; ++n) {
-    Instr in = unit(n % 2 == 0, 2, 16, kVa + 0x1000 + (n / 2) * 0x200, 0);
-    in.nf = 8;
-    add(h, in);
-    fields += 128;
+  bool ok = true;
+  for (unsigned nf : {2u, 3u, 4u, 8u}) {
+    for (unsigned eew : {0u, 2u}) {
+      for (bool store : {false, true}) {
+        std::string tag = "segment_nf" + std::to_string(nf) + "_eew" + std::to_string(8 << eew) +
+                          (store ? "_store" : "_load");
+        ok = rate_run(seed, tag, 6, 7.0, [&](Harness &h) {
+          uint64_t fields = 0;
+          for (unsigned n = 0; fields < 1024; ++n) {
+            Instr in = unit(store, eew, 0, kVa + 0x1000 + (n % 8) * 0x400, nf == 2 ? 2 : nf <= 4 ? 1 : 0);
+            in.nf = nf;
+            in.evl = vlmax(in);
+            h.vec(in);
+            fields += in.evl * nf;
+          }
+          return fields;
+        }) && ok;
+      }
+    }
   }
-  h.start();
-  bool ok = h.finish();
-  return figure("segment_fields_per_cycle", rate(h, fields), 7.0) && ok;
+  return ok;
 });
 
 static Register l7("l7_store_then_scalar_load", "vector store, then scalar loads and stores on the same line",
@@ -750,38 +819,29 @@ static Register l8b("l8_segment_store_fault", "stores faulting inside a segment,
 
 static Register l9("l9_gather_index64_rate", "coalesced gather with 64-bit indices: elements a cycle",
                    [](uint64_t seed) {
-  Harness h("l9_gather_index64_rate", seed);
-  world(h);
-  ideal_ports(h, 6);
-  uint64_t elements = 0;
-  for (unsigned n = 0; n < 32; ++n) {
-    Instr g = indexed(false, false, 3, 3, 64, kVa + 0x1000 + n * 0x200, 3, 3);
-    lsum::Operands ops = h.random_operands(g);
-    for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, (i / 8) * 64 + (i % 8) * 8);
-    add(h, g, ops);
-    elements += 64;
-  }
-  h.start();
-  bool ok = h.finish();
-  return figure("coalesced_gather_elements_per_cycle", rate(h, elements), 6.0) && ok;
+  return rate_run(seed, "coalesced_gather", 6, 6.0, [](Harness &h) {
+    for (unsigned n = 0; n < 32; ++n) {
+      Instr g = indexed(false, false, 3, 3, 64, kVa + 0x1000 + n * 0x200, 3, 3);
+      lsum::Operands ops = h.random_operands(g);
+      for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, (i / 8) * 64 + (i % 8) * 8);
+      h.vec(g, ops);
+    }
+    return uint64_t(32 * 64);
+  });
 });
 
-static bool unit_rate(uint64_t seed, uint64_t misalign, double target, const char *tag) {
-  Harness h(tag, seed);
-  world(h);
-  ideal_ports(h, 6);
-  uint64_t bytes = 0;
+static bool unit_rate(uint64_t seed, uint64_t misalign, double target, const char *name) {
+  bool ok = true;
   for (unsigned eew : {0u, 3u}) {
-    for (bool store : {true, false}) {
-      for (unsigned n = 0; n < 32; ++n) {
-        add(h, unit(store, eew, 512 >> eew, kVa + 0x1000 + n * 512 + misalign, 3));
-        bytes += 512;
-      }
+    for (bool store : {false, true}) {
+      std::string tag = std::string(name) + "_eew" + std::to_string(8 << eew) + (store ? "_store" : "_load");
+      ok = rate_run(seed, tag, 6, target, [&](Harness &h) {
+        for (unsigned n = 0; n < 32; ++n) h.vec(unit(store, eew, 512 >> eew, kVa + 0x1000 + n * 512 + misalign, 3));
+        return uint64_t(32 * 512);
+      }) && ok;
     }
   }
-  h.start();
-  bool ok = h.finish();
-  return figure(tag, rate(h, bytes), target) && ok;
+  return ok;
 }
 
 static Register l10a("l10_unit_rate_aligned", "unit-stride loads and stores over 16 KiB, line-aligned: bytes a cycle",
@@ -837,50 +897,36 @@ static Register l12("l12_reset_mid_traffic", "reset in mid-traffic, then an inst
   return done(h);
 });
 
-static Register l13("l13_strided_rate_20", "strided and indexed loads, one line each, 20-cycle memory: elements a cycle",
-                    [](uint64_t seed) {
-  Harness h("l13_strided_rate_20", seed);
-  world(h);
-  ideal_ports(h, 20);
-  uint64_t elements = 0;
-  for (unsigned n = 0; n < 32; ++n) {
-    if (n % 2) {
-      add(h, strided(false, 3, 64, kVa + 0x1000 + n * 8, 128, 3));
-    } else {
-      Instr g = indexed(false, false, 3, 3, 64, kVa + 0x1000, 3, 3);
-      lsum::Operands ops = h.random_operands(g);
-      for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, i * 192 + n * 8);
-      add(h, g, ops);
+static bool element_rate(uint64_t seed, const char *name, bool stores) {
+  bool ok = true;
+  for (bool store : {false, true}) {
+    if (store && !stores) continue;
+    for (Form form : {Form::Strided, Form::IdxUnord, Form::IdxOrd}) {
+      static const char *forms[] = {"", "_strided", "_unordered", "_ordered"};
+      std::string tag = std::string(name) + forms[unsigned(form)] + (store ? "_store" : "_load");
+      ok = rate_run(seed, tag, 20, 0.9, [&](Harness &h) {
+        for (unsigned n = 0; n < 32; ++n) {
+          if (form == Form::Strided) {
+            h.vec(strided(store, 3, 64, kVa + 0x1000 + n * 8, 128, 3));
+            continue;
+          }
+          Instr g = indexed(store, form == Form::IdxOrd, 3, 3, 64, kVa + 0x1000, 3, 3);
+          lsum::Operands ops = h.random_operands(g);
+          for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, i * 192 + n * 8);
+          h.vec(g, ops);
+        }
+        return uint64_t(32 * 64);
+      }) && ok;
     }
-    elements += 64;
   }
-  h.start();
-  bool ok = h.finish();
-  return figure("element_loads_per_cycle_20", rate(h, elements), 0.9) && ok;
-});
+  return ok;
+}
 
-static Register l14("l14_element_rate_lmul8", "strided and indexed stores and loads at LMUL 8: elements a cycle",
-                    [](uint64_t seed) {
-  Harness h("l14_element_rate_lmul8", seed);
-  world(h);
-  ideal_ports(h, 20);
-  uint64_t elements = 0;
-  for (unsigned n = 0; n < 32; ++n) {
-    bool store = n % 4 < 2;
-    if (n % 2) {
-      add(h, strided(store, 3, 64, kVa + 0x1000 + n * 8, 128, 3));
-    } else {
-      Instr g = indexed(store, n % 8 == 0, 3, 3, 64, kVa + 0x1000, 3, 3);
-      lsum::Operands ops = h.random_operands(g);
-      for (unsigned i = 0; i < 64; ++i) set_index(ops, g, i, i * 192 + n * 8);
-      add(h, g, ops);
-    }
-    elements += 64;
-  }
-  h.start();
-  bool ok = h.finish();
-  return figure("element_accesses_per_cycle_20", rate(h, elements), 0.9) && ok;
-});
+static Register l13("l13_strided_rate_20", "strided and indexed loads, one line each, 20-cycle memory: elements a cycle",
+                    [](uint64_t seed) { return element_rate(seed, "element_load_rate", false); });
+
+static Register l14("l14_element_rate_lmul8", "strided and indexed loads and stores at LMUL 8: elements a cycle",
+                    [](uint64_t seed) { return element_rate(seed, "element_rate", true); });
 
 // latency targets
 
@@ -903,19 +949,22 @@ static Register latency("latency_idle", "idle unit: first register write and fir
 
 // random traffic
 
-static bool random_run(uint64_t seed, const char *name, double kill_p, unsigned resets, bool faults) {
+static bool random_run(uint64_t seed, const char *name, double kill_p, unsigned resets, bool faults,
+                       bool eager = false, unsigned ops = 300) {
   Harness h(name, seed);
   world(h);
   if (faults) hazards(h);
   busy_ports(h);
   h.knobs.kill_p = kill_p;
+  h.knobs.eager_commit = eager;
   if (kill_p > 0) h.knobs.commit_p = 0.2;
   Mix mix;
   mix.faults = faults;
+  mix.ops = ops;
   random_program(h, mix);
   h.start();
   for (unsigned r = 0; r < resets && !h.failed(); ++r) {
-    h.run(h.rng.range(100, 600));
+    h.run(h.rng.range(500, 4000));
     h.reset(unsigned(h.rng.range(1, 6)));
     random_program(h, mix);
   }
@@ -928,10 +977,16 @@ static Register random_clean("random", "random programs of every form with back-
 static Register random_faults("random_faults", "random programs over faulting pages, PMP holes and error lines",
                               [](uint64_t seed) { return random_run(seed, "random_faults", 0, 0, true); });
 
+static Register random_eager("random_eager", "random programs over faults with every instruction committed at once",
+                             [](uint64_t seed) { return random_run(seed, "random_eager", 0, 0, true, true); });
+
 static Register random_kill("random_kill", "random programs with kills, traps and faults",
                             [](uint64_t seed) { return random_run(seed, "random_kill", 0.02, 0, true); });
 
 static Register random_reset("random_reset", "random programs with resets under traffic",
-                             [](uint64_t seed) { return random_run(seed, "random_reset", 0.005, 2, true); });
+                             [](uint64_t seed) { return random_run(seed, "random_reset", 0.005, 4, true); });
+
+static Register random_long("random_long", "long random programs with faults, kills and eager commits",
+                            [](uint64_t seed) { return random_run(seed, "random_long", 0.003, 0, true, seed % 2, 3000); });
 
 }  // namespace ltb
