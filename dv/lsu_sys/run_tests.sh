@@ -45,6 +45,9 @@ known_count=0
 while read -r verdict name seed rest; do
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
+    if grep -q "^$name " "$known" 2>/dev/null; then
+      echo "listed as a known failure but passes: $name $seed"
+    fi
   elif grep -q "^$name " "$known" 2>/dev/null; then
     known_count=$((known_count + 1))
     echo "known issue: $name $seed: $(grep "^$name " "$known" | head -n 1 | cut -d' ' -f2-)"
