@@ -7,8 +7,8 @@ namespace lsys {
 
 namespace {
 
-// a vector store rewrites a leaf PTE through a window onto its table; after the store
-// completes and a fence covers the page, a load of the page must use the new frame
+// A vector store rewrites a leaf PTE through a window onto its table. Once the store has
+// completed and a fence covers the page, a load of the page must use the new frame.
 bool pte_store_fence(uint64_t seed, const std::string &name) {
   System s(seed, name);
   map_region(s, kTargetVa, 4);

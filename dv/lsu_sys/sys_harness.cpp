@@ -227,7 +227,8 @@ Insn *System::holder(unsigned tag, const char *port) {
   return x;
 }
 
-// commits follow program order; an instruction is committed once nothing older can still trap or be killed
+// Commits follow program order, and an instruction is committed once nothing older can still
+// trap or be killed.
 Insn *System::pick_commit() {
   for (Insn *x : order_) {
     if (x->discarded) continue;
@@ -266,7 +267,7 @@ void System::drive() {
     return;
   }
 
-  // kill: after a trap, else on request
+  // kill after a trap, else on request
   kill_valid_ = false;
   kill_insn_ = nullptr;
   if (trap_kill_after_) {
@@ -313,7 +314,7 @@ void System::drive() {
     d.instr_stride_i = in.stride;
   }
 
-  // ordering: a bit rises some cycles after acceptance when older scalar stores are modelled
+  // ordering bits, raised some cycles after acceptance where older scalar stores are modelled
   ord_clear_ = 0xf;
   if (clear_delay_max > 0) {
     for (unsigned t = 0; t < 4; ++t) {
@@ -457,8 +458,8 @@ void System::retire(Insn *x, const lsum::Record &r) {
   }
 }
 
-// instructions that retired or were dropped from the program may still be in flight, so
-// both lists are walked
+// Instructions that retired or were dropped from the program may still be in flight, so
+// both lists are walked.
 void System::do_kill(Insn *victim) {
   ++kills;
   for (Insn *y : order_)
@@ -636,8 +637,8 @@ void System::sample() {
     if (store) sig = mix_wide(sig, d.mem_req_data_o, 16);
     if (mem_stall_ && sig != mem_sig_) fail("memory request changed before its transfer");
 
-    // a request belongs to an instruction that holds its tag, whose ordering bit has been high,
-    // and a store request to a committed store
+    // A request belongs to an instruction that holds its tag and whose ordering bit has been
+    // high, and a store request to a committed store.
     if (!mem_stall_) {
       bool owner = false;
       for (Insn *x : holder_)

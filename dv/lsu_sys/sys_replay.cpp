@@ -26,8 +26,8 @@ struct Case {
   unsigned rows = 0;
 };
 
-// compares one instruction with the simulator's log; the active bytes are worked out here
-// rather than taken from the model, so that the check stays independent of it
+// The active bytes are worked out here rather than taken from the model, so that the
+// comparison with the simulator stays independent of it.
 void compare(System &s, const Case &c, Insn *x, unsigned number) {
   const lsum::Instr &in = c.in;
   std::string head = "spike case " + std::to_string(number) + " (" + in.text() + ")";
