@@ -101,7 +101,7 @@ tests on the netlist, and a four-state run from unknown values through reset
 | `test` | the four unit testbenches and the top-level testbench (every directed test, the four targets, random seeds on the default build and on each build with options left out, and the case replays), with assertions on and random initial state |
 | `elab` | the synthesis tool's check for latches, combinational loops, undriven and multiply driven nets, on each build |
 | `formal` | SymbiYosys proofs of the fault unit, miss tracker, page walker and context control invariants, and of the fence invariant over the tracker, the walker and both TLBs together |
-| `coverage` | line and branch coverage over every testbench, and the test plan's cover points |
+| `coverage` | line and branch coverage over every testbench, with Chaco-VTLB's and the load-store unit's figures apart, and the test plan's cover points |
 | `spike` | the bare-metal programs run in Spike and replayed through the RTL |
 | `mutants` | the planted faults of `dv/mutants/mutants.tsv`, 30 in the translation unit and 30 in the load-store unit, each run against its test, `MUTANT_JOBS` at once (one a core by default) |
 
@@ -211,3 +211,12 @@ timing analysis alone. No power analysis was made.
   after a fence that follows a software change of its PTE. The store may then
   fault under the new PTE and leave D set in the old one
   (`doc/interface.rst`, Protocol model results).
+- The load-store unit's cover point `operand_backpressure` is never reached.
+  The operand fetch unit raises `opdata_ready_o` in the first cycle after
+  reset and holds it, and the operand port model answers three or more cycles
+  after a request, so no test can hold operand data.
+- One branch of the load-store unit is reached by no test: the tval refetch
+  of an index given up in `cvt_lsu_queue_tval` when its slot is killed while
+  the refetch waits for its answer and the operand fetch unit has dropped it.
+  A kill of an indexed access during its refetch, as in
+  `l11_tval_refetch`, should reach it.
