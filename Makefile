@@ -162,7 +162,7 @@ include tools/flow.mk
 
 # load-store unit testbenches, each adding itself to TEST_UNITS
 include dv/lsu_agu/lsu_agu.mk dv/lsu_load/lsu_load.mk dv/lsu_queue/lsu_queue.mk \
-  dv/lsu_store/lsu_store.mk dv/lsu_issue/lsu_issue.mk
+  dv/lsu_store/lsu_store.mk dv/lsu_issue/lsu_issue.mk dv/lsu_tb/lsu_tb.mk dv/lsu_sys/lsu_sys.mk
 
 .PHONY: help lint test model mutants mutants-draw mutants-draw-lsu mutants-all clean
 
