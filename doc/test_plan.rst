@@ -140,7 +140,8 @@ Translation
      - ``cov_load_page_fault``, ``cov_store_page_fault``
    * - an Sv48 context write in the builds without Sv48 fires an assertion
      - ``sv48_context``, ``random``
-     - none, the test fails unless the assertion fires
+     - none, the test fails unless ``ctx_mode_legal_a`` fires and no other
+       assertion does
    * - bare translation and the bare address limit
      - ``noncanonical_bare``, replay of ``bare``
      - ``cov_bare``

@@ -148,6 +148,7 @@ module cvt_ctx_fence
   assign legal_mode = ctx_i.mode == SatpBare || ctx_i.mode == SatpSv39 ||
       (Cfg.sv48 && ctx_i.mode == SatpSv48);
 
+  ctx_mode_legal_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_valid_i |-> legal_mode)
   else $error("cvt_ctx_fence: satp mode %0d is not supported", ctx_i.mode);
 

@@ -1,5 +1,8 @@
 #include "tb_harness.h"
 
+#include <sys/stat.h>
+#include <unistd.h>
+
 #include <algorithm>
 #include <cinttypes>
 #include <cstdio>
@@ -49,6 +52,15 @@ std::string hex(uint64_t v) {
   char buf[32];
   std::snprintf(buf, sizeof buf, "0x%" PRIx64, v);
   return buf;
+}
+
+// the simulator reports a failed assertion under its scope, which ends in the label
+const char *const kModeAssertion = "u_top.u_ctx_fence.ctx_mode_legal_a";
+
+size_t count_of(const std::string &text, const std::string &word) {
+  size_t n = 0;
+  for (size_t at = text.find(word); at != std::string::npos; at = text.find(word, at + 1)) ++n;
+  return n;
 }
 
 }  // namespace
@@ -166,16 +178,57 @@ bool Harness::illegal_context(const Context &ctx, uint64_t max_cycles) {
     if (!failed()) fail("context port not ready within " + std::to_string(max_cycles) + " cycles");
     return false;
   }
-  expect_assertion_ = true;
+  expected_assertion_ = kModeAssertion;
+  capture_start();
   context(ctx);
   bool caught = run_until([&] { return expected_assertions > before; }, max_cycles);
   reset();
-  expect_assertion_ = false;
+  capture_stop();
+  expected_assertion_.clear();
   model->violations.resize(violations);
   if (!caught && !failed())
     fail("context " + ctx.str() + " not caught by an assertion within " +
          std::to_string(max_cycles) + " cycles");
   return caught;
+}
+
+// the simulator's messages go to a file while an assertion is expected, and are copied out as
+// they are read, so that the log keeps them in order
+void Harness::capture_start() {
+  std::fflush(stdout);
+  capture_ = std::tmpfile();
+  if (!capture_) {
+    fail("no file for the simulator messages");
+    return;
+  }
+  saved_stdout_ = dup(STDOUT_FILENO);
+  dup2(fileno(capture_), STDOUT_FILENO);
+  capture_read_ = 0;
+}
+
+std::string Harness::capture_take() {
+  if (!capture_) return "";
+  std::fflush(stdout);
+  Verilated::runFlushCallbacks();
+  struct stat st;
+  if (fstat(fileno(capture_), &st) != 0 || st.st_size <= capture_read_) return "";
+  std::string text(size_t(st.st_size - capture_read_), '\0');
+  ssize_t got = pread(fileno(capture_), &text[0], text.size(), capture_read_);
+  text.resize(got > 0 ? size_t(got) : 0);
+  capture_read_ += long(text.size());
+  if (write(saved_stdout_, text.data(), text.size()) < 0)
+    fail("simulator messages not copied to the log");
+  return text;
+}
+
+void Harness::capture_stop() {
+  if (!capture_) return;
+  capture_take();
+  dup2(saved_stdout_, STDOUT_FILENO);
+  close(saved_stdout_);
+  std::fclose(capture_);
+  capture_ = nullptr;
+  saved_stdout_ = -1;
 }
 
 void Harness::fail(const std::string &msg) {
@@ -184,7 +237,7 @@ void Harness::fail(const std::string &msg) {
 
 bool Harness::failed() const {
   if (keep_going_) return false;
-  bool violated = !model->violations.empty() && !expect_assertion_;
+  bool violated = !model->violations.empty() && expected_assertion_.empty();
   return !errors_.empty() || !model->errors.empty() || violated;
 }
 
@@ -423,10 +476,13 @@ void Harness::sample_and_commit() {
   if (ctxp_->errorCount() != seen_errors_) {
     int fired = ctxp_->errorCount() - seen_errors_;
     seen_errors_ = ctxp_->errorCount();
-    if (expect_assertion_) {
-      expected_assertions += uint64_t(fired);
-    } else {
+    if (expected_assertion_.empty()) {
       fail("assertion failed in the design (see the simulator message above)");
+    } else if (count_of(capture_take(), expected_assertion_ + ":") != size_t(fired)) {
+      fail("assertion other than " + expected_assertion_ +
+           " failed in the design (see the simulator message above)");
+    } else {
+      expected_assertions += uint64_t(fired);
     }
   }
 

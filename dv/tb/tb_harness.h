@@ -1,6 +1,7 @@
 #pragma once
 
 #include <cstdint>
+#include <cstdio>
 #include <deque>
 #include <functional>
 #include <map>
@@ -182,6 +183,9 @@ class Harness {
 
   void drive();
   void sample_and_commit();
+  void capture_start();
+  std::string capture_take();
+  void capture_stop();
   void mem_pick();
   bool next_beat(cvtm::BeatIn &beat);
   int free_tag() const;
@@ -214,10 +218,13 @@ class Harness {
   std::deque<unsigned> stray_q_;
 
   bool in_reset_ = true;
-  bool expect_assertion_ = false;
+  std::string expected_assertion_;
   bool trace_ = false;
   bool keep_going_ = false;
   int seen_errors_ = 0;
+  int saved_stdout_ = -1;
+  std::FILE *capture_ = nullptr;
+  long capture_read_ = 0;
   bool first_after_reset_ = false;
   uint64_t progress_cycle_ = 0;
   bool result_ready_ = true, fault_ready_ = true, mem_req_ready_ = true;

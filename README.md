@@ -200,8 +200,6 @@ timing analysis alone. No power analysis was made.
   entry looks up the shared TLB again, and the lookup finds that copy only
   because a fill is written in the cycle after it is taken. No assertion
   guards that timing.
-- The test of a context write that the build does not support accepts any
-  design assertion in its window as the expected one.
 - The Murphi models leave out global pages, superpages, the virtual-address
   fence forms and page-table faults other than a failed release check
   (`model/README.rst`).
