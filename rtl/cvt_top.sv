@@ -460,6 +460,24 @@ module cvt_top
                 l, result_o.lane[l].idx, result_o.tag);
   end
 
+  // one lane per element in a group
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane_unique
+    for (genvar k = l + 1; k < NumLanes; k++) begin : g_other_lane
+      result_idx_unique_a :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          result_valid_o && result_o.lane[l].valid && result_o.lane[k].valid |->
+          result_o.lane[l].idx != result_o.lane[k].idx)
+      else
+        $error(
+            "cvt_top: lanes %0d and %0d of tag %0d both answer element %0d",
+            l,
+            k,
+            result_o.tag,
+            result_o.lane[l].idx
+        );
+    end
+  end
+
   // the record follows the last group of its instruction
   fault_after_results_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

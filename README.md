@@ -184,8 +184,6 @@ timing analysis alone. No power analysis was made.
 - No top-level test offers a fence while another is in progress, so the fence
   port's backpressure is checked only by the context control proof and the
   port assertions of `cvt_top`.
-- The result port assertions of `cvt_top` do not catch two lanes of one group
-  that carry the same element index. The reference model does.
 - The fence invariant proof covers fills and delivered results, but not that
   the mark cycle's invalidation and the shared TLB clear remove every covered
   entry written before the mark, nor vector TLB hits. Those rest on the
