@@ -244,6 +244,9 @@ ways can still match one lookup when a global entry and a non-global entry of
 another ASID share a VPN, which needs page tables that map a global page
 differently in one address space, and the lowest way is then taken. The extra
 lookup adds three cycles to a granted walk and takes one cycle of the array.
+Because the lookup after the grant relies on the fill timing, an assertion at
+the end of ``cvt_stlb`` checks that every fill is written in the cycle after
+it is taken.
 
 Page walker
 -----------

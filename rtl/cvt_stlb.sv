@@ -459,6 +459,21 @@ module cvt_stlb
 
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_valid_o |-> !$isunknown(rsp_o.hit))
   else $error("cvt_stlb: response with unknown hit");
+
+  // a fill must be written in the cycle after it is taken, because the miss tracker's re-lookup
+  // after a grant relies on it to find the D-clear copy that the entry's first walk filled
+  fill_4k_next_cycle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_take && fill_i.x.psize == PgSize4K |=>
+      s1_fill_4k && valid_d[fill_set][fill_way] && $past(
+      fill_i.vpn[SetW-1:0]
+  ) == fill_set)
+  else $error("cvt_stlb: 4 KiB fill not written in the cycle after it was taken");
+
+  fill_super_next_cycle_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_take && fill_i.x.psize != PgSize4K |=> s1_fill_super && (sp_write || sp_fill_covered))
+  else $error("cvt_stlb: superpage fill not written in the cycle after it was taken");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -194,10 +194,6 @@ timing analysis alone. No power analysis was made.
 - The fault unit proof does not check which lanes are squashed. A lane
   squashed with no fault or flush behind it is left to simulation. Its checker
   is bound for eight-lane builds only.
-- A D-setting fill replaces the D-clear copy of its page because a granted
-  entry looks up the shared TLB again, and the lookup finds that copy only
-  because a fill is written in the cycle after it is taken. No assertion
-  guards that timing.
 - The Murphi models leave out global pages, superpages, the virtual-address
   fence forms and page-table faults other than a failed release check
   (`model/README.rst`).
