@@ -263,6 +263,14 @@ Contexts and fences
    * - fence with eight walks outstanding and responses withheld
      - ``fence_bound``
      - ``cov_fence_full_memory``
+   * - a second fence offered in the mark cycle, the cycle after it and the
+       acknowledge cycle of the first, with eight walks held in memory, for
+       every pair of forms. It must be taken in the cycle after the first
+       acknowledge, with ``fence_ready_o`` low until then, and both fences
+       must meet the fence bound
+     - ``fence_during_fence``
+     - ``cov_fence_all``, ``cov_fence_asid``, ``cov_fence_va``,
+       ``cov_fence_va_asid``, ``cov_fence_full_memory``
    * - walk response arriving in the mark cycle is held, then dropped and the walk reissued
      - ``fence_sweep``
      - ``cov_mark_response``, ``miss_tracker: walk result discarded, entry killed``

@@ -263,6 +263,9 @@ const cvtm::ResultLane *Harness::element(const Insn *i, unsigned idx) const {
   return &it->second.result;
 }
 
+// fence_ack_o comes from a register, so after the clock edge it shows the next cycle's value
+bool Harness::fence_ack_due() const { return dut_->fence_ack_o; }
+
 bool Harness::idle() const {
   return insns_q_.empty() && !cur_ && !beat_valid_ && model->open_instances() == 0 &&
          ctx_q_.empty() && fence_q_.empty() && !model->fence_pending() && out_.empty() &&
@@ -489,6 +492,7 @@ void Harness::sample_and_commit() {
   bool elem_ready = d.elem_ready_o, result_valid = d.result_valid_o;
   bool fault_valid = d.fault_valid_o, ctx_ready = d.ctx_ready_o;
   bool fence_ready = d.fence_ready_o, fence_ack = d.fence_ack_o;
+  fence_ready_seen = fence_ready;
   bool mem_req_valid = d.mem_req_valid_o, mem_rsp_ready = d.mem_rsp_ready_o;
 
   if (in_reset_) {

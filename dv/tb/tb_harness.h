@@ -148,6 +148,8 @@ class Harness {
   std::vector<std::string> failures() const;
   uint64_t fence_ack_cycle = 0;
   uint64_t fence_accept_cycle = 0;
+  bool fence_ready_seen = false;
+  bool fence_ack_due() const;
   uint64_t ctx_accept_cycle = 0;
   uint64_t ctx_writes = 0;
   uint64_t mem_reads = 0;

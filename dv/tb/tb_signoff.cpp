@@ -164,6 +164,95 @@ bool fence_front_end(uint64_t seed) {
   return pass;
 }
 
+// a second fence offered while the first is in progress, with eight walks held in memory
+
+bool fence_during_fence(uint64_t seed) {
+  Harness h(seed, TB_HW_AD, "fence_during_fence");
+  Tables &t = h.tables;
+  Space s = t.make_space(Mode::Sv39, 5);
+  set_context(h, ctx_of(s));
+  const char *forms[] = {"x0, x0", "x0, asid", "va, x0", "va, asid"};
+  const char *offers[] = {"in the mark cycle", "in the cycle after the mark",
+                          "in the acknowledge cycle"};
+  uint64_t worst = 0;
+  int round = 0;
+
+  for (int first = 0; first < 4; ++first) {
+    for (int second = 0; second < 4; ++second) {
+      for (int offer = 0; offer < 3 && !h.failed(); ++offer, ++round) {
+        std::string run = std::string("first ") + forms[first] + ", second " + forms[second] +
+                          " offered " + offers[offer];
+        std::vector<uint64_t> vas;
+        for (int k = 0; k < 8; ++k) {
+          uint64_t va = 0x40000000ull + uint64_t(round * 8 + k) * 0x1000;
+          t.map(s, va, Size4K, 0x90000 + uint64_t(round * 8 + k), kRw);
+          vas.push_back(va + 0x48);
+        }
+        h.mem_hold = true;
+        auto *walks = h.send(make_insn(false, vas));
+        h.run_until([&] { return h.outstanding() >= 8; }, 1000);
+        if (h.outstanding() < 8) h.fail(run + ": fewer than eight walks in flight");
+
+        h.fence(fence_form(first, vas[first & 1], s.asid));
+        if (!h.run_until([&] { return h.model->fence_pending(); }, 100))
+          h.fail(run + ": first fence not taken within 100 cycles");
+        uint64_t accepted = h.fence_accept_cycle;
+        uint64_t acks = h.fences_done;
+
+        // the second fence and a gather wait at their ports
+        const Insn *gather = nullptr;
+        uint64_t offered = 0, first_ack = 0, taken = 0, second_ack = 0;
+        bool ready_early = false;
+        for (int n = 0; n < 1000 && !h.failed() && !second_ack; ++n) {
+          bool due = offer == 0 || (offer == 1 && h.cycle == accepted + 2) ||
+                     (offer == 2 && h.fence_ack_due());
+          if (!offered && due) {
+            h.fence(fence_form(second, vas[2 + (second & 1)], s.asid));
+            gather = h.send(make_insn(false, {vas[4] + 8, vas[5] + 8, vas[6] + 8}));
+            offered = h.cycle;
+          }
+          h.tick();
+          if (!first_ack && h.fence_ready_seen) ready_early = true;
+          if (!first_ack && h.fences_done > acks) first_ack = h.fence_ack_cycle;
+          if (offered && !taken && h.fence_accept_cycle != accepted) taken = h.fence_accept_cycle;
+          if (h.fences_done > acks + 1) second_ack = h.fence_ack_cycle;
+        }
+
+        if (!first_ack || !taken || !second_ack) {
+          h.fail(run + ": both fences not taken and acknowledged within 1000 cycles");
+        } else {
+          if (offered < accepted + 1 || offered > first_ack)
+            h.fail(run + ": second fence offered in cycle " + std::to_string(offered) +
+                   ", outside the first fence (" + std::to_string(accepted) + " to " +
+                   std::to_string(first_ack) + ")");
+          if (ready_early)
+            h.fail(run + ": fence_ready_o high while the first fence is in progress");
+          if (taken != first_ack + 1)
+            h.fail(run + ": second fence taken in cycle " + std::to_string(taken) +
+                   ", first acknowledged in cycle " + std::to_string(first_ack));
+          uint64_t took_first = first_ack - accepted + 1, took_second = second_ack - taken + 1;
+          if (took_first > 300 || took_second > 300)
+            h.fail(run + ": acknowledged " + std::to_string(took_first) + " and " +
+                   std::to_string(took_second) + " cycles after acceptance (required within 300)");
+          worst = std::max({worst, took_first, took_second});
+          std::printf(
+              "%s: taken %llu cycles after the offer, acknowledged in %llu and %llu cycles\n",
+              run.c_str(), static_cast<unsigned long long>(taken - offered),
+              static_cast<unsigned long long>(took_first),
+              static_cast<unsigned long long>(took_second));
+        }
+
+        h.mem_hold = false;
+        wait_record(h, walks);
+        if (gather) wait_record(h, gather);
+      }
+    }
+  }
+  std::printf("fence_during_fence: %d rounds, worst acknowledge %llu cycles after acceptance\n",
+              round, static_cast<unsigned long long>(worst));
+  return finish(h, "fence_during_fence");
+}
+
 // context write in the cycles around a first beat
 
 bool context_first_beat(uint64_t seed) {
@@ -496,6 +585,9 @@ bool store_walk_count_cold(uint64_t seed) {
 
 Register r_ffe("fence_front_end", "fence accepted while beats sit in E0, E1 and E2, every form",
                fence_front_end);
+Register r_fdf("fence_during_fence",
+               "second fence offered while the first is in progress, every form",
+               fence_during_fence);
 Register r_cfb("context_first_beat", "context write in the cycles around a first beat",
                context_first_beat);
 Register r_awp("asid_width_ports", "asid bits above the configured width at the ports",

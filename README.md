@@ -124,7 +124,7 @@ beside it. The targets are those of the requirements.
 | address-space switch | at most 4 cycles of lost issue | 0 cycles | `make test` |
 | single-beat instructions | none | 3.980 elements a cycle | `make test` |
 | 2 MiB page, eight 4 KiB frames a beat | none | 3.976 elements a cycle | `make test` |
-| tests | every test passes | 4 unit testbenches and 128 top-level runs on six builds | `make test` |
+| tests | every test passes | 4 unit testbenches and 129 top-level runs on six builds | `make test` |
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +27.9 ps, no failing path, 199,338 cells with 35,202 registers, 4 `fakeram_256x128` and 16 `fakeregfile_64x64` macros | `make synth` |
 | five worst synthesis paths | none | all in the element front end, from `elem_i` to the next-page register `e0_next_q` (+27.9, +30.1, +31.5, +33.9, +35.3 ps) | `make synth` |
 | layout of the full-size design | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, 0 router DRC and 0 antenna violations, 42,136 um2 at 50% utilization | `make pnr` (`layout-report`) |
@@ -181,9 +181,6 @@ timing analysis alone. No power analysis was made.
   for a trim, so the programs read them back with a scalar load.
 - The element front end, the vector TLB and the context control have no
   testbench of their own. They are tested through the top level.
-- No top-level test offers a fence while another is in progress, so the fence
-  port's backpressure is checked only by the context control proof and the
-  port assertions of `cvt_top`.
 - The fence invariant proof covers fills and delivered results, but not that
   the mark cycle's invalidation and the shared TLB clear remove every covered
   entry written before the mark, nor vector TLB hits. Those rest on the
