@@ -132,7 +132,7 @@ beside it. The targets are those of the requirements.
 | equivalence to the RTL, macros compared at their pins | routed netlist equal to its RTL | the synthesized and the routed netlist each proved equivalent, 4,179 compare points with no difference and the 20 macros compared at their pins | `make pnr` (`equiv-synth`, `equiv-route`) |
 | top-level tests on the netlists | one top-level test on the synthesized netlist | 36 directed tests on seed 1 and `random` on seeds 0 to 3 pass on the synthesized and on the routed netlist, with the four targets measured as above | `make pnr` (`netsim-synth`, `netsim-route`) |
 | reset from unknown values | every control output known after reset | every valid and ready output and the fence acknowledge low in reset and known through 60 cycles of traffic after it, on the synthesized and on the routed netlist | `make pnr` (`xreset-synth`, `xreset-route`) |
-| line and branch coverage | 90% | lines 100.0% (352 of 352), branches 100.0% (448 of 448), 6 exclusions with reasons, 70 of 70 cover points | `make coverage` |
+| line and branch coverage | 90% | lines 100.0% (353 of 353), branches 100.0% (448 of 448), 6 exclusions with reasons, 70 of 70 cover points | `make coverage` |
 | formal proofs | at small sizes, a bounded proof states its depth | all five proved unbounded: context control (k-induction), page walker (PDR), miss tracker (k-induction), fault unit (k-induction, depth 8), and the fence invariant over the miss tracker, page walker and both TLBs (k-induction, depth 4); both cover runs reach every cover point | `make formal` |
 | mutants | 30, at most two waived | 26 killed, 2 proved equivalent with eqy, 2 waived as equivalent (reasons in the table) | `make mutants` |
 | Spike check | none | 3 programs, 48 vector instructions, cause, tval and vstart equal | `make spike` |
