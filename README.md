@@ -125,7 +125,7 @@ beside it. The targets are those of the requirements.
 | address-space switch | at most 4 cycles of lost issue | 0 cycles | `make test` |
 | single-beat instructions | none | 3.980 elements a cycle | `make test` |
 | 2 MiB page, eight 4 KiB frames a beat | none | 3.976 elements a cycle | `make test` |
-| tests | every test passes | 4 unit testbenches and 128 top-level runs on six builds | `make test` |
+| tests | every test passes | 4 unit testbenches and 129 top-level runs on six builds | `make test` |
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +27.9 ps, no failing path, 199,338 cells with 35,202 registers, 4 `fakeram_256x128` and 16 `fakeregfile_64x64` macros | `make synth` |
 | five worst synthesis paths | none | all in the element front end, from `elem_i` to the next-page register `e0_next_q` (+27.9, +30.1, +31.5, +33.9, +35.3 ps) | `make synth` |
 | layout of the full-size design | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, 0 router DRC and 0 antenna violations, 42,136 um2 at 50% utilization | `make pnr` (`layout-report`) |
@@ -133,7 +133,7 @@ beside it. The targets are those of the requirements.
 | equivalence to the RTL, macros compared at their pins | routed netlist equal to its RTL | the synthesized and the routed netlist each proved equivalent, 4,179 compare points with no difference and the 20 macros compared at their pins | `make pnr` (`equiv-synth`, `equiv-route`) |
 | top-level tests on the netlists | one top-level test on the synthesized netlist | 36 directed tests on seed 1 and `random` on seeds 0 to 3 pass on the synthesized and on the routed netlist, with the four targets measured as above | `make pnr` (`netsim-synth`, `netsim-route`) |
 | reset from unknown values | every control output known after reset | every valid and ready output and the fence acknowledge low in reset and known through 60 cycles of traffic after it, on the synthesized and on the routed netlist | `make pnr` (`xreset-synth`, `xreset-route`) |
-| line and branch coverage | 90% | lines 100.0% (352 of 352), branches 100.0% (448 of 448), 6 exclusions with reasons, 70 of 70 cover points | `make coverage` |
+| line and branch coverage | 90% | lines 100.0% (353 of 353), branches 100.0% (448 of 448), 6 exclusions with reasons, 70 of 70 cover points | `make coverage` |
 | formal proofs | at small sizes, a bounded proof states its depth | all five proved unbounded: context control (k-induction), page walker (PDR), miss tracker (k-induction), fault unit (k-induction, depth 8), and the fence invariant over the miss tracker, page walker and both TLBs (k-induction, depth 4); both cover runs reach every cover point | `make formal` |
 | mutants | 30, at most two waived | 26 killed, 2 proved equivalent with eqy, 2 waived as equivalent (reasons in the table) | `make mutants` |
 | load-store unit mutants | 30, at most two waived | 28 killed, 1 proved equivalent with eqy, 1 waived as equivalent (reasons in the table) | `make mutants` |
@@ -183,11 +183,6 @@ timing analysis alone. No power analysis was made.
   for a trim, so the programs read them back with a scalar load.
 - The element front end, the vector TLB and the context control have no
   testbench of their own. They are tested through the top level.
-- No top-level test offers a fence while another is in progress, so the fence
-  port's backpressure is checked only by the context control proof and the
-  port assertions of `cvt_top`.
-- The result port assertions of `cvt_top` do not catch two lanes of one group
-  that carry the same element index. The reference model does.
 - The fence invariant proof covers fills and delivered results, but not that
   the mark cycle's invalidation and the shared TLB clear remove every covered
   entry written before the mark, nor vector TLB hits. Those rest on the
@@ -198,12 +193,6 @@ timing analysis alone. No power analysis was made.
 - The fault unit proof does not check which lanes are squashed. A lane
   squashed with no fault or flush behind it is left to simulation. Its checker
   is bound for eight-lane builds only.
-- A D-setting fill replaces the D-clear copy of its page because a granted
-  entry looks up the shared TLB again, and the lookup finds that copy only
-  because a fill is written in the cycle after it is taken. No assertion
-  guards that timing.
-- The test of a context write that the build does not support accepts any
-  design assertion in its window as the expected one.
 - The Murphi models leave out global pages, superpages, the virtual-address
   fence forms and page-table faults other than a failed release check
   (`model/README.rst`).
