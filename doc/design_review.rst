@@ -334,7 +334,7 @@ The architecture of the vector load-store unit was reviewed against the
 requirements and the Chaco-VTLB interface specification before design work
 began. Each fix below is part of the load-store unit's architecture and
 interface specification. The tests are tests of the load-store unit's
-testbenches. A test marked planned has not been written yet.
+testbenches, and a failing one is listed in the README's known issues.
 
 .. list-table::
    :header-rows: 1
@@ -360,8 +360,8 @@ testbenches. A test marked planned has not been written yet.
        killed instruction that offered a beat have arrived. A completion
        record waits for the instruction's own translation record. A fault
        found in the block ends the instruction with an empty last beat.
-     - planned: ``kill_slow_faulting_gather``,
-       ``pmp_deny_then_translation_fault``
+     - ``l1_killed_gather_flush``, ``l1_pmp_trap_before_record`` (block
+       testbench), and ``make model``
    * - L2
      - A store waiting for its commit and three loads behind it are killed
        before any beat. No translation record will come, so with a free
@@ -373,8 +373,8 @@ testbenches. A test marked planned has not been written yet.
        without a record. One that offered a beat completes it and ends with
        an empty last beat. An instruction with no active field sends one
        empty last beat.
-     - planned: ``kill_four_unsent``, ``kill_beat_held_by_fence``,
-       ``no_active_field``
+     - ``l2_kill_unsent``, ``l2_kill_held_beat``,
+       ``l2_kill_between_beats``, ``l2_no_active_field``
    * - L3
      - A killed or retired tag is reused while its operand data, a load
        response, a register write or a completion record is still in flight
@@ -383,8 +383,7 @@ testbenches. A test marked planned has not been written yet.
      - high
      - A tag frees only when no load response or operand data of it is
        outstanding and no transfer of it is offered.
-     - planned: ``kill_operand_in_flight``, ``kill_register_write_held``,
-       ``retire_responses_after_fault``
+     - ``l3_tag_reuse_in_flight``, ``rows_before_record``
    * - L4
      - A gather gets a response error at element 10 with elements 11 to 30
        outstanding. The trap is reported once 0 to 9 arrive, and the late
@@ -394,9 +393,8 @@ testbenches. A test marked planned has not been written yet.
      - Once a fault is known, the instruction sends no further request. The
        completion record waits until no load of it is outstanding and every
        register write is accepted.
-     - planned: ``gather_error_late_responses``,
-       ``gather_pmp_late_responses``, with register writes checked against
-       the record's cycle
+     - ``l4_late_responses``, with register writes checked against the
+       record's cycle in every run
    * - L5
      - A coalesced gather with indices 12, 0, 4, 8, 28, 16, 20, 24 in one
        line is unpacked from one line offset, so seven elements are wrong.
@@ -404,8 +402,7 @@ testbenches. A test marked planned has not been written yet.
      - high
      - The load identifier keeps a line offset and field index for each
        coalesced part.
-     - planned: ``coalesced_gather_permuted`` (permuted, repeated and masked
-       indices)
+     - ``l5_coalesced_gather`` (permuted, repeated and masked indices)
    * - L6
      - A segment unpack through one byte crossbar places one field per
        segment a cycle, 2 fields a cycle at NF 8 and EEW 32 against 7. The
@@ -414,7 +411,8 @@ testbenches. A test marked planned has not been written yet.
      - A rotator brings eight consecutive fields from a two-line window into
        eight slots, and each row bank picks its fields from the slots.
        Stores use the mirror.
-     - planned: ``perf_segment`` (segment throughput target)
+     - ``l6_segment_unpack_rate``, and the segment targets of the system
+       testbench (``seg_load_*``, ``seg_store_*``), which pass
    * - L7
      - A vector store's last write is accepted and the ordering output
        drops, but the data cache only promised order on one port, so a
@@ -425,8 +423,8 @@ testbenches. A test marked planned has not been written yet.
      - The data cache contract: an accepted store is seen by every later
        access on any port, page walks included. The core holds younger
        scalar accesses from the store's dispatch.
-     - ``make model`` (ordering protocol model), and planned:
-       ``store_then_scalar_load_line`` with the port contract in the memory
+     - ``make model`` (ordering protocol model), and
+       ``l7_store_then_scalar_load`` with the port contract in the memory
        model
    * - L8
      - In a scatter, element 3 wraps past the top of the address space.
@@ -438,14 +436,16 @@ testbenches. A test marked planned has not been written yet.
        store performs every field that translation released below the
        fault. A PMP deny above which translation set D is a stated
        exception, because no exact fix exists with translation unchanged.
-     - planned: ``scatter_wrap_dirty_clear``,
-       ``segment_store_fault_dirty_clear``, with PTE memory compared
+     - ``l8_wrap_dclear_above``, ``l8_segment_store_fault``, with the D
+       pages compared against the model
    * - L9
      - Two index registers against a three-cycle operand latency feed at
        most 4 to 5.3 elements a cycle for 64-bit indices, against 6.
      - medium
      - Four index registers are fetched ahead on credits.
-     - planned: ``perf_coalesced_gather`` with 64-bit indices
+     - ``l9_gather_index64_rate`` and the system testbench's
+       ``indexed_unord_line_load``. Both fail (known issue): 5.6 and 5.83
+       elements a cycle against 6
    * - L10
      - A misaligned unit-stride run needs nine requests per 512 bytes, 288
        for 16 KiB against a budget of 292 cycles, so at most 56.9 bytes a
@@ -454,7 +454,9 @@ testbenches. A test marked planned has not been written yet.
      - None. Lines are not merged across instructions. The misaligned
        figure was set to 50 bytes a cycle before any design, and the aligned
        figure stays 56.
-     - planned: ``perf_unit_stride``, aligned and misaligned
+     - ``l10_unit_rate_aligned``, ``l10_unit_rate_misaligned`` and the
+       system testbench's ``unit_*`` targets. Stores meet both figures,
+       loads miss them (known issue)
    * - L11
      - A PMP deny or response error on the element path needs the element's
        virtual address for tval, and nothing keeps it. On the second part of
@@ -463,26 +465,29 @@ testbenches. A test marked planned has not been written yet.
      - tval is formed again from the instruction, with the index register
        fetched again on the indexed path, and is the address of the failing
        part.
-     - planned: ``tval_strided_indexed``, ``tval_second_part``
+     - ``l11_tval_refetch``, ``fault_pmp``, ``fault_response``
    * - L12
      - A reset of the unit alone leaves load responses and operand data in
        flight, and they are taken as the new instructions' data.
      - medium
      - The translation unit, the data cache port and the register file ports
        are reset with the unit.
-     - planned: ``reset_mid_traffic``, with the neighbours reset together
-       and an instruction in the first cycle after
+     - ``l12_reset_mid_traffic``, ``random_reset``, and the system
+       testbench's ``reset_in_traffic``, each with the neighbours reset
+       together and an instruction in the first cycle after
    * - L13
      - Crediting every load through the response buffer limits loads in
        flight to a few lines.
      - low
      - Only segment lines are credited, and other responses go straight to
        the unpack.
-     - planned: ``perf_strided_indexed``
+     - ``l13_strided_rate_20``, and the system testbench's strided and
+       indexed targets, which pass
    * - L14
      - With four tags, eight-element instructions cannot reach 0.9 elements
        a cycle at 20-cycle memory.
      - low
      - None. The element targets are measured at LMUL 8, like Chaco-VTLB's
        resident target.
-     - planned: ``perf_strided_indexed``
+     - ``l14_element_rate_lmul8``, and the system testbench's strided and
+       indexed targets, which pass
