@@ -320,3 +320,15 @@ include dv/spike/spike.mk
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# spike check of the load-store unit: its program's log replayed through the system testbench
+.PHONY: spike-lsu
+spike: spike-lsu
+
+spike-lsu:
+	@mkdir -p $(SPIKE_OUT)/lsu_sys
+	@$(MAKE) --no-print-directory -C dv/lsu_sys spike VERILATOR="$(SIM_VERILATE)" \
+	  BUILD=$(abspath $(SPIKE_OUT))/lsu_sys JOBS=$(TEST_JOBS) SPIKE=$(abspath $(SPIKE)) \
+	  > $(SPIKE_OUT)/lsu_sys/spike.log 2>&1 \
+	  || { tail -n 40 $(SPIKE_OUT)/lsu_sys/spike.log; echo "spike-lsu failed"; exit 1; }
+	@tail -n 2 $(SPIKE_OUT)/lsu_sys/spike.log
