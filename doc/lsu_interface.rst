@@ -405,7 +405,9 @@ indexed instruction may also request an index register again to form the
 tval of a fault. Requests of different instructions may interleave.
 Every request taken must be answered, also for a killed instruction, whose
 data the block takes and drops. ``opreq_ready_i`` and ``opdata_valid_i`` may
-be low in any cycle.
+be low in any cycle. ``opdata_ready_o`` is high in every cycle from the second
+cycle after reset, because the block requests no register that it has no room
+for.
 
 The core must keep v0, the index group and the store data group of an
 instruction unchanged from its acceptance until its completion record is

@@ -72,7 +72,7 @@ coverage:
 	  VERILATOR=$(VERILATOR) COV_CXX_OPT="$(COV_CXX_OPT)" coverage-build
 	@dv/coverage/run.sh $(COV_DIR) $(COV_JOBS)
 	@$(PYTHON) dv/coverage/report.py --data $(COV_DIR)/merged.dat --logs $(COV_DIR)/logs \
-	  --exclude dv/coverage/exclusions.tsv --plan doc/test_plan.rst --min $(COV_MIN)
+	  --exclude dv/coverage/exclusions.tsv --exclude-cover dv/coverage/cover_exclusions.tsv --plan doc/test_plan.rst --min $(COV_MIN)
 
 coverage-build: $(COV_BINS)
 

@@ -99,6 +99,7 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--plan", required=True)
     parser.add_argument("--min", type=float, default=90.0)
+    parser.add_argument("--exclude-cover", required=True)
     args = parser.parse_args()
     errors = []
 
@@ -199,14 +200,34 @@ def main():
     planned = block_plan(text)
     counts = block_counts(args.logs, errors)
     names = dict.fromkeys(planned + sorted(counts))
+    excluded = {}
+    with open(args.exclude_cover, encoding="utf-8") as table:
+        for row, text_line in enumerate(table, start=1):
+            if text_line.startswith("#") or not text_line.strip():
+                continue
+            fields = text_line.rstrip("\n").split("\t")
+            if len(fields) != 2 or not fields[1].strip():
+                errors.append(f"cover exclusions line {row}: not a name and a reason")
+                continue
+            excluded[fields[0]] = fields[1]
     missed = 0
     for name in names:
+        if name in excluded:
+            if counts.get(name):
+                errors.append(f"load-store unit cover point {name} is excluded but was reached")
+            else:
+                print(f"excluded: load-store unit cover point {name}: {excluded[name]}")
+            continue
         if not counts.get(name):
             missed += 1
             state = "not found" if name not in counts else "not reached"
             errors.append(f"load-store unit cover point {name} {state}")
-    print(f"load-store unit cover points: {len(names) - missed} of {len(names)} reached, "
+    print(f"load-store unit cover points: {len(names) - missed - len(excluded)} of "
+          f"{len(names) - len(excluded)} reached, {len(excluded)} excluded, "
           f"{len(planned)} named in the test plan")
+    for name in excluded:
+        if name not in names:
+            errors.append(f"cover exclusions: {name} is no load-store unit cover point")
     if not planned:
         errors.append("the test plan lists no cover points of the load-store unit")
     if not counts:
