@@ -1,6 +1,7 @@
 ROOT    := $(abspath ../..)
 BUILD   ?= $(ROOT)/build/lsu_tb
-SOURCES := $(wildcard $(ROOT)/rtl/*.sv) $(ROOT)/rtl/cvt_lsu.f $(ROOT)/dv/lsu_tb/lsu_tb_top.sv
+CHECKERS := $(ROOT)/formal/cvt_lsu_queue_props.sv $(ROOT)/formal/cvt_lsu_props_bind.sv
+SOURCES := $(wildcard $(ROOT)/rtl/*.sv) $(ROOT)/rtl/cvt_lsu.f $(CHECKERS) $(ROOT)/dv/lsu_tb/lsu_tb_top.sv
 TB_CPP  := $(wildcard $(ROOT)/dv/lsu_tb/*.cpp) $(ROOT)/dv/lsu_model/lsu_model.cpp
 TB_HDR  := $(wildcard $(ROOT)/dv/lsu_tb/*.h) $(ROOT)/dv/lsu_model/lsu_model.h
 JOBS    ?= 2
@@ -17,7 +18,7 @@ all: $(BUILD)/lsu_tb $(BUILD)/model_check
 $(BUILD)/lsu_tb: $(SOURCES) $(TB_CPP) $(TB_HDR)
 	@mkdir -p $(BUILD)/obj
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/obj -f rtl/cvt_lsu.f \
-	  $(ROOT)/dv/lsu_tb/lsu_tb_top.sv $(TB_CPP) -o $@
+	  $(CHECKERS) $(ROOT)/dv/lsu_tb/lsu_tb_top.sv $(TB_CPP) -o $@
 
 $(BUILD)/model_check: $(ROOT)/dv/lsu_model/model_check.cpp $(ROOT)/dv/lsu_model/lsu_model.cpp $(ROOT)/dv/lsu_model/lsu_model.h
 	@mkdir -p $(BUILD)
