@@ -312,7 +312,8 @@ Issue has two stages. In I1 it builds the request and offers its range
 (first to last enabled byte) on ``pmp_valid_o`` and ``pmp_o``. In I2 it takes
 ``pmp_deny_i``. An allowed request passes to the store path once
 ``ord_clear_i`` of its slot is high and the store path is ready, and I1
-holds behind it. A denied request of one part is reported on ``iss_fault_*``
+holds behind it. An offered request stays on the port until it is taken, even
+when a fault or a kill arrives meanwhile. A denied request of one part is reported on ``iss_fault_*``
 with cause 5 or 7, its field, ``part2`` when the part is not the field's
 first byte, and ``tval_valid`` clear, and the slot stops. A denied request of
 several parts is replayed from I1 one part at a time in field order. The

@@ -284,8 +284,8 @@ module cvt_lsu_issue
   stage_t                    i2_data_q;
   logic                      i2_fresh_q;
   logic                      i2_deny_q;
-  logic                      out_q;
-  lsu_req_t                  out_data_q;
+  logic                      i2_held_q;
+  lid_t                      i2_lid_q;
   logic                      replay_q;
   stage_t                    replay_data_q;
   logic     [  MaxParts-1:0] replay_parts_q;
@@ -304,9 +304,12 @@ module cvt_lsu_issue
   logic                      i2_replay;
   logic                      i2_above;
   logic                      i2_first_past;
+  logic                      i2_live;
+  logic                      i2_ok;
   logic                      i2_send;
   logic                      i2_leave;
-  logic                      out_free;
+  lid_t                      i2_lid;
+  lsu_req_t                  i2_req;
   logic                      lid_any;
   lid_t                      lid_pick;
   logic                      credit_any;
@@ -328,15 +331,24 @@ module cvt_lsu_issue
         || (denied_q[slot] && i2_data_q.k_last >= denied_k_q[slot]);
   end
 
-  assign i2_drop = i2_q && (killed[i2_data_q.req.slot] || i2_first_past);
-  assign i2_fault = i2_q && !i2_drop && i2_deny && !i2_data_q.multi;
-  assign i2_replay = i2_q && !i2_drop && (i2_deny || i2_above) && i2_data_q.multi;
-  assign out_free = !out_q || req_ready_i;
+  // A request offered to the store path stays offered until it is taken, whatever the fault
+  // limits do meanwhile, because the port must hold it stable.
+  assign i2_live = i2_q && !i2_held_q;
+  assign i2_drop = i2_live && (killed[i2_data_q.req.slot] || i2_first_past);
+  assign i2_fault = i2_live && !i2_drop && i2_deny && !i2_data_q.multi;
+  assign i2_replay = i2_live && !i2_drop && (i2_deny || i2_above) && i2_data_q.multi;
   assign need_credit = !i2_data_q.req.store && (i2_data_q.req.kind == ReqSeg);
   assign credit_any = credit_q != '0;
-  assign i2_send     = i2_q && !i2_drop && !i2_deny && !i2_above && out_free
-                     && (i2_data_q.req.store || lid_any) && (!need_credit || credit_any);
+  assign i2_ok       = i2_held_q || (i2_live && !i2_drop && !i2_deny && !i2_above
+                     && (i2_data_q.req.store || lid_any) && (!need_credit || credit_any));
+  assign i2_send = i2_ok && req_ready_i;
   assign i2_leave = i2_drop || i2_fault || i2_replay || i2_send;
+  assign i2_lid = i2_data_q.req.store ? '0 : (i2_held_q ? i2_lid_q : lid_pick);
+
+  always_comb begin
+    i2_req     = i2_data_q.req;
+    i2_req.lid = i2_lid;
+  end
 
   always_comb begin
     lid_any  = 1'b0;
@@ -474,16 +486,14 @@ module cvt_lsu_issue
   instr_t out_instr;
   // verilator lint_on UNUSEDSIGNAL
   rows_t  out_below;
-  logic   out_fire;
 
-  assign out_instr = instr_q[out_data_q.slot];
-  assign out_fire  = out_q && req_ready_i;
+  assign out_instr = instr_q[i2_data_q.req.slot];
 
   always_comb begin
     elem_idx_t seg;
     logic [5:0] row_start;
     logic [2:0] emul_mask;
-    seg       = (out_data_q.kind == ReqLine) ? out_data_q.first_k : out_data_q.part[0].seg;
+    seg = (i2_data_q.req.kind == ReqLine) ? i2_data_q.req.first_k : i2_data_q.req.part[0].seg;
     row_start = 6'((12'(seg) << out_instr.eew) >> LineOffW);
     emul_mask = (3'd1 << out_instr.emul) - 3'd1;
     for (int r = 0; r < GroupRegs; r++) begin
@@ -504,9 +514,6 @@ module cvt_lsu_issue
     end
     if (i2_q) begin
       in_issue[i2_data_q.req.slot] = 1'b1;
-    end
-    if (out_q) begin
-      in_issue[out_data_q.slot] = 1'b1;
     end
     if (replay_q) begin
       in_issue[replay_data_q.req.slot] = 1'b1;
@@ -546,8 +553,8 @@ module cvt_lsu_issue
       i2_data_q         <= '0;
       i2_fresh_q        <= 1'b0;
       i2_deny_q         <= 1'b0;
-      out_q             <= 1'b0;
-      out_data_q        <= '0;
+      i2_held_q         <= 1'b0;
+      i2_lid_q          <= '0;
       replay_q          <= 1'b0;
       replay_data_q     <= '0;
       replay_parts_q    <= '0;
@@ -610,13 +617,10 @@ module cvt_lsu_issue
         i2_deny_q <= pmp_deny_i;
       end
 
-      // output
-      if (i2_send) begin
-        out_q          <= 1'b1;
-        out_data_q     <= i2_data_q.req;
-        out_data_q.lid <= i2_data_q.req.store ? '0 : lid_pick;
-      end else if (out_fire) begin
-        out_q <= 1'b0;
+      // request waiting at the port
+      i2_held_q <= i2_ok && !req_ready_i;
+      if (i2_ok && !i2_held_q) begin
+        i2_lid_q <= lid_pick;
       end
 
       // replay and the request it holds back
@@ -643,7 +647,7 @@ module cvt_lsu_issue
 
       // identifiers and credits
       lid_free_q <= (lid_free_q & ~((i2_send && !i2_data_q.req.store) ?
-                                    ({{(MaxLids - 1){1'b0}}, 1'b1} << lid_pick) : '0)) | lid_free_i;
+                                    ({{(MaxLids - 1){1'b0}}, 1'b1} << i2_lid) : '0)) | lid_free_i;
       credit_q <= credit_q - SegCreditW'(i2_send && need_credit) + SegCreditW'(seg_credit_ret_i);
 
       // faults found here
@@ -658,8 +662,8 @@ module cvt_lsu_issue
       end
 
       // rows
-      if (out_fire) begin
-        rows_closed_q[out_data_q.slot] <= rows_closed_q[out_data_q.slot] | out_below;
+      if (i2_send) begin
+        rows_closed_q[i2_data_q.req.slot] <= rows_closed_q[i2_data_q.req.slot] | out_below;
       end
 
       // a new instruction clears its slot
@@ -675,10 +679,10 @@ module cvt_lsu_issue
   // outputs
   assign pmp_valid_o       = i1_q;
   assign pmp_o             = pmp_q;
-  assign req_valid_o       = out_q;
-  assign req_o             = out_data_q;
-  assign lid_wr_valid_o    = out_fire && !out_data_q.store;
-  assign lid_wr_o          = out_data_q;
+  assign req_valid_o       = i2_ok;
+  assign req_o             = i2_req;
+  assign lid_wr_valid_o    = i2_send && !i2_data_q.req.store;
+  assign lid_wr_o          = i2_req;
   assign rows_closed_o     = rows_closed_q;
   assign rec_valid_o       = rec_valid_q;
   assign rec_o             = rec_q;
@@ -720,12 +724,12 @@ module cvt_lsu_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> order_seen_q[req_o.slot]);
   a_req_below_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   i2_send |-> evl_t'(i2_data_q.k_last) < i2_limit);
+                   i2_ok && !i2_held_q |-> evl_t'(i2_data_q.k_last) < i2_limit);
   a_req_has_bytes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> req_o.be != '0);
   a_lid_unique :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   i2_send && !i2_data_q.req.store |-> lid_free_q[lid_pick]);
+                   i2_send && !i2_data_q.req.store |-> lid_free_q[i2_lid]);
   a_lid_free_unused :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (lid_free_i & lid_free_q) == '0);
   a_credit_bound :

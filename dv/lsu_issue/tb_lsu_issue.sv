@@ -1207,8 +1207,8 @@ module tb_lsu_issue;
     run("line throughput, aligned");
     $display("first line request offered %0d cycles after the first result group was taken",
              first_req - first_result - 1);
-    if (first_req - first_result - 1 > 4) begin
-      $error("issue latency above 4 cycles");
+    if (first_req - first_result - 1 > 3) begin
+      $error("issue latency above 3 cycles");
       errors++;
     end
     rate = real'(stat_bytes) / real'(last_req - first_req + 1);
