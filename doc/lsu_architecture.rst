@@ -426,8 +426,9 @@ results and record are taken and dropped by issue. Operand fetch and the
 load path drop its data and responses, and the store path drops its unsent
 loads.
 
-A retired slot is freed after its completion record is taken and
-``op_busy_i[s]`` is low. A killed slot is freed when it has offered no beat
+A retired slot is freed in the cycle its completion record is taken, or
+later, once ``op_busy_i[s]`` is low. The core may not name a retired
+instruction, so its tag can be given out again in the next cycle. A killed slot is freed when it has offered no beat
 or its record was passed, and ``op_busy_i[s]`` is low, ``ld_idle_i[s]`` is
 high, ``st_busy_i[s]`` is low, ``agu_idle_i[s]`` is high and no completion
 record of it is offered. Slots are freed in ring order.

@@ -129,6 +129,7 @@ module cvt_lsu_queue
   logic        [  LsuSlots-1:0]                 kill_hit;
   logic                                         free_fire;
   logic                                         free_retired;
+  logic                                         free_retiring;
   logic                                         free_killed;
 
   logic        [NumSources-1:0]                 src_valid;
@@ -345,7 +346,10 @@ module cvt_lsu_queue
   assign cpl_o = cpl_q;
 
   // free rule, head slot only
-  assign free_retired = retired_q[head_q] && !op_busy_i[head_q];
+  // The head is freed in the cycle its record is taken, because the core may not name a
+  // retired instruction again and its tag can be reused from the next cycle.
+  assign free_retiring = cpl_fire && (cpl_tag == head_q);
+  assign free_retired = (retired_q[head_q] || free_retiring) && !op_busy_i[head_q];
   assign free_killed = killed_q[head_q] && (!beat_q[head_q] || rec_q[head_q]) &&
       !op_busy_i[head_q] && ld_idle_i[head_q] && !st_busy_i[head_q] && agu_idle_i[head_q] &&
       !(cpl_valid_q && (cpl_tag == head_q));
@@ -629,13 +633,13 @@ module cvt_lsu_queue
 
   a_free_killed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_valid_o && !retired_q[free_slot_o] |-> killed_q[free_slot_o] &&
+      free_valid_o && !retired_q[free_slot_o] && !free_retiring |-> killed_q[free_slot_o] &&
       (!beat_q[free_slot_o] || rec_q[free_slot_o]) && ld_idle_i[free_slot_o] &&
       !st_busy_i[free_slot_o] && agu_idle_i[free_slot_o]);
 
   a_free_retired :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_valid_o |-> killed_q[free_slot_o] || retired_q[free_slot_o]);
+      free_valid_o |-> killed_q[free_slot_o] || retired_q[free_slot_o] || free_retiring);
 
   for (genvar s = 0; s < LsuSlots; s++) begin : gen_slot_checks
     a_first_hold :
