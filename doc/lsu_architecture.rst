@@ -410,8 +410,10 @@ found.
 
 The completion record of slot s is offered once its record has been passed
 (``rec_valid``), its tval is formed, and ``ld_idle_i[s]`` is high for a load
-or ``st_busy_i[s]`` low for a store. Records of different slots may be
-offered in any order.
+or ``st_busy_i[s]`` low for a store. It is offered in the cycle these
+conditions hold, from the oldest such slot, and is held in a register while
+the core does not take it. Records of different slots may be offered in any
+order.
 
 ``ord_pending_o[s]`` is ``valid & store & !(rec passed & !st_busy_i[s])``.
 

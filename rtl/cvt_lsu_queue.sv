@@ -302,8 +302,8 @@ module cvt_lsu_queue
   );
 
   // completion record, oldest ready slot first
-  assign cpl_fire = cpl_valid_q && cpl_ready_i;
-  assign cpl_tag  = cpl_q.tag;
+  assign cpl_fire = cpl_valid_o && cpl_ready_i;
+  assign cpl_tag  = cpl_o.tag;
 
   always_comb begin
     for (int s = 0; s < LsuSlots; s++) begin
@@ -320,7 +320,7 @@ module cvt_lsu_queue
         cpl_sel  = head_q + tag_t'(age);
       end
     end
-    if (cpl_valid_q && !cpl_ready_i) begin
+    if (cpl_valid_q) begin
       cpl_load = 1'b0;
     end
 
@@ -342,8 +342,9 @@ module cvt_lsu_queue
     end
   end
 
-  assign cpl_valid_o = cpl_valid_q;
-  assign cpl_o = cpl_q;
+  // a new record is offered in the cycle its slot becomes ready and is held if not taken
+  assign cpl_valid_o = cpl_valid_q || cpl_load;
+  assign cpl_o = cpl_valid_q ? cpl_q : cpl_next;
 
   // free rule, head slot only
   // The head is freed in the cycle its record is taken, because the core may not name a
@@ -352,7 +353,7 @@ module cvt_lsu_queue
   assign free_retired = (retired_q[head_q] || free_retiring) && !op_busy_i[head_q];
   assign free_killed = killed_q[head_q] && (!beat_q[head_q] || rec_q[head_q]) &&
       !op_busy_i[head_q] && ld_idle_i[head_q] && !st_busy_i[head_q] && agu_idle_i[head_q] &&
-      !(cpl_valid_q && (cpl_tag == head_q));
+      !(cpl_valid_q && (cpl_q.tag == head_q));
   assign free_fire = valid_q[head_q] && (free_retired || free_killed) &&
       !(tval_busy && (tval_slot == head_q));
 
@@ -490,7 +491,7 @@ module cvt_lsu_queue
       if (instr_fire) begin
         alloc_slot_q <= tail_q;
       end
-      if (cpl_load) begin
+      if (cpl_load && !cpl_ready_i) begin
         cpl_valid_q <= 1'b1;
         cpl_q <= cpl_next;
       end else if (cpl_fire) begin
@@ -618,7 +619,7 @@ module cvt_lsu_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> rec_q[cpl_tag]);
 
   a_cpl_not_killed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_load |=> !killed_q[cpl_tag]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_load |=> !killed_q[$past(cpl_sel)]);
 
   a_cpl_ordering_low :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> !ord_pending_o[cpl_tag]);
