@@ -312,7 +312,8 @@ Issue has two stages. In I1 it builds the request and offers its range
 (first to last enabled byte) on ``pmp_valid_o`` and ``pmp_o``. In I2 it takes
 ``pmp_deny_i``. An allowed request passes to the store path once
 ``ord_clear_i`` of its slot is high and the store path is ready, and I1
-holds behind it. A denied request of one part is reported on ``iss_fault_*``
+holds behind it. An offered request stays on the port until it is taken, even
+when a fault or a kill arrives meanwhile. A denied request of one part is reported on ``iss_fault_*``
 with cause 5 or 7, its field, ``part2`` when the part is not the field's
 first byte, and ``tval_valid`` clear, and the slot stops. A denied request of
 several parts is replayed from I1 one part at a time in field order. The
@@ -409,8 +410,10 @@ found.
 
 The completion record of slot s is offered once its record has been passed
 (``rec_valid``), its tval is formed, and ``ld_idle_i[s]`` is high for a load
-or ``st_busy_i[s]`` low for a store. Records of different slots may be
-offered in any order.
+or ``st_busy_i[s]`` low for a store. It is offered in the cycle these
+conditions hold, from the oldest such slot, and is held in a register while
+the core does not take it. Records of different slots may be offered in any
+order.
 
 ``ord_pending_o[s]`` is ``valid & store & !(rec passed & !st_busy_i[s])``.
 
@@ -425,8 +428,9 @@ results and record are taken and dropped by issue. Operand fetch and the
 load path drop its data and responses, and the store path drops its unsent
 loads.
 
-A retired slot is freed after its completion record is taken and
-``op_busy_i[s]`` is low. A killed slot is freed when it has offered no beat
+A retired slot is freed in the cycle its completion record is taken, or
+later, once ``op_busy_i[s]`` is low. The core may not name a retired
+instruction, so its tag can be given out again in the next cycle. A killed slot is freed when it has offered no beat
 or its record was passed, and ``op_busy_i[s]`` is low, ``ld_idle_i[s]`` is
 high, ``st_busy_i[s]`` is low, ``agu_idle_i[s]`` is high and no completion
 record of it is offered. Slots are freed in ring order.

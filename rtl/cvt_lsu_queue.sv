@@ -129,6 +129,7 @@ module cvt_lsu_queue
   logic        [  LsuSlots-1:0]                 kill_hit;
   logic                                         free_fire;
   logic                                         free_retired;
+  logic                                         free_retiring;
   logic                                         free_killed;
 
   logic        [NumSources-1:0]                 src_valid;
@@ -301,8 +302,8 @@ module cvt_lsu_queue
   );
 
   // completion record, oldest ready slot first
-  assign cpl_fire = cpl_valid_q && cpl_ready_i;
-  assign cpl_tag  = cpl_q.tag;
+  assign cpl_fire = cpl_valid_o && cpl_ready_i;
+  assign cpl_tag  = cpl_o.tag;
 
   always_comb begin
     for (int s = 0; s < LsuSlots; s++) begin
@@ -319,7 +320,7 @@ module cvt_lsu_queue
         cpl_sel  = head_q + tag_t'(age);
       end
     end
-    if (cpl_valid_q && !cpl_ready_i) begin
+    if (cpl_valid_q) begin
       cpl_load = 1'b0;
     end
 
@@ -341,14 +342,18 @@ module cvt_lsu_queue
     end
   end
 
-  assign cpl_valid_o = cpl_valid_q;
-  assign cpl_o = cpl_q;
+  // a new record is offered in the cycle its slot becomes ready and is held if not taken
+  assign cpl_valid_o = cpl_valid_q || cpl_load;
+  assign cpl_o = cpl_valid_q ? cpl_q : cpl_next;
 
   // free rule, head slot only
-  assign free_retired = retired_q[head_q] && !op_busy_i[head_q];
+  // The head is freed in the cycle its record is taken, because the core may not name a
+  // retired instruction again and its tag can be reused from the next cycle.
+  assign free_retiring = cpl_fire && (cpl_tag == head_q);
+  assign free_retired = (retired_q[head_q] || free_retiring) && !op_busy_i[head_q];
   assign free_killed = killed_q[head_q] && (!beat_q[head_q] || rec_q[head_q]) &&
       !op_busy_i[head_q] && ld_idle_i[head_q] && !st_busy_i[head_q] && agu_idle_i[head_q] &&
-      !(cpl_valid_q && (cpl_tag == head_q));
+      !(cpl_valid_q && (cpl_q.tag == head_q));
   assign free_fire = valid_q[head_q] && (free_retired || free_killed) &&
       !(tval_busy && (tval_slot == head_q));
 
@@ -486,7 +491,7 @@ module cvt_lsu_queue
       if (instr_fire) begin
         alloc_slot_q <= tail_q;
       end
-      if (cpl_load) begin
+      if (cpl_load && !cpl_ready_i) begin
         cpl_valid_q <= 1'b1;
         cpl_q <= cpl_next;
       end else if (cpl_fire) begin
@@ -614,7 +619,7 @@ module cvt_lsu_queue
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> rec_q[cpl_tag]);
 
   a_cpl_not_killed :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_load |=> !killed_q[cpl_tag]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_load |=> !killed_q[$past(cpl_sel)]);
 
   a_cpl_ordering_low :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> !ord_pending_o[cpl_tag]);
@@ -629,13 +634,13 @@ module cvt_lsu_queue
 
   a_free_killed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_valid_o && !retired_q[free_slot_o] |-> killed_q[free_slot_o] &&
+      free_valid_o && !retired_q[free_slot_o] && !free_retiring |-> killed_q[free_slot_o] &&
       (!beat_q[free_slot_o] || rec_q[free_slot_o]) && ld_idle_i[free_slot_o] &&
       !st_busy_i[free_slot_o] && agu_idle_i[free_slot_o]);
 
   a_free_retired :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_valid_o |-> killed_q[free_slot_o] || retired_q[free_slot_o]);
+      free_valid_o |-> killed_q[free_slot_o] || retired_q[free_slot_o] || free_retiring);
 
   for (genvar s = 0; s < LsuSlots; s++) begin : gen_slot_checks
     a_first_hold :
