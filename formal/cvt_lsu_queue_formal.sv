@@ -283,6 +283,9 @@ module cvt_lsu_queue_formal
   cover property (@(posedge clk_i) rst_ni && |(u_props.kill_hit & u_props.beat_q));
   free_killed_c :
   cover property (@(posedge clk_i) rst_ni && free_valid && slots[free_slot].killed);
+  free_retiring_c :
+  cover property (@(posedge clk_i) rst_ni && free_valid && cpl_valid && cpl_ready_i &&
+      cpl.tag == free_slot);
   trap_record_c :
   cover property (@(posedge clk_i) rst_ni && cpl_valid && cpl_ready_i && cpl.outcome == OutcomeTrap);
   ring_wrap_c :

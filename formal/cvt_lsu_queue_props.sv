@@ -85,6 +85,7 @@ module cvt_lsu_queue_props
   tag_mask_t kill_hit;
   logic      full;
   tag_mask_t ring_span;
+  tag_mask_t taken;
 
   always_comb begin
     full = head_q == tail_q && alloc_q[head_q];
@@ -93,6 +94,12 @@ module cvt_lsu_queue_props
           ((tag_t'(s) - head_q) >= (kill_tag_i - head_q));
       ring_span[s] = full || ((tag_t'(s) - head_q) < (tail_q - head_q));
     end
+  end
+
+  // a head slot can be freed in the cycle its record is taken
+  always_comb begin
+    taken = retired_q;
+    if (cpl_fire) taken[cpl.tag] = 1'b1;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -231,12 +238,12 @@ module cvt_lsu_queue_props
     cpl_after_record = !cpl_valid_o || rec_q[cpl.tag];
 
     free_order = !free_valid_o || (free_slot_o == head_q && alloc_q[free_slot_o]);
-    free_killed = !free_valid_o || retired_q[free_slot_o] ||
+    free_killed = !free_valid_o || taken[free_slot_o] ||
         (killed_q[free_slot_o] && (!beat_q[free_slot_o] || rec_q[free_slot_o]) &&
          !op_busy_i[free_slot_o] && ld_idle_i[free_slot_o] && !st_busy_i[free_slot_o] &&
          agu_idle_i[free_slot_o]);
-    free_retired = !free_valid_o || !retired_q[free_slot_o] || !op_busy_i[free_slot_o];
-    free_no_offer = !free_valid_o || !cpl_valid_o || cpl.tag != free_slot_o;
+    free_retired = !free_valid_o || !taken[free_slot_o] || !op_busy_i[free_slot_o];
+    free_no_offer = !free_valid_o || !cpl_valid_o || cpl_ready_i || cpl.tag != free_slot_o;
 
     hold_exact = first_hold_o == |(alloc_q & killed_q & beat_q & ~rec_q);
 
@@ -258,11 +265,11 @@ module cvt_lsu_queue_props
         ring_state = ring_state && slot_o[s].killed == killed_q[s] &&
             slot_retired[s] == retired_q[s] && slot_beat[s] == beat_q[s] &&
             slot_rec[s] == rec_q[s] &&
-            slot_cpl_sent[s] == (offered_q[s] || (cpl_valid_o && cpl.tag == tag_t'(s)));
+            slot_cpl_sent[s] == offered_q[s];
       end
     end
     for (int s = 0; s < LsuSlots; s++) begin
-      if (alloc_q[s] && (retired_q[s] || slot_cpl_sent[s])) begin
+      if (alloc_q[s] && (retired_q[s] || offered_q[s])) begin
         ring_state = ring_state && !slot_pending[s] && rec_q[s] &&
             (!retired_q[s] || (offered_q[s] && !(cpl_valid_o && cpl.tag == tag_t'(s))));
       end
@@ -335,18 +342,18 @@ module cvt_lsu_queue_props
 
   free_killed_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_valid_o && !retired_q[free_slot_o] |->
+      free_valid_o && !taken[free_slot_o] |->
       killed_q[free_slot_o] && (!beat_q[free_slot_o] || rec_q[free_slot_o]) &&
       !op_busy_i[free_slot_o] && ld_idle_i[free_slot_o] && !st_busy_i[free_slot_o] &&
       agu_idle_i[free_slot_o]);
 
   free_retired_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_valid_o && retired_q[free_slot_o] |-> !op_busy_i[free_slot_o]);
+      free_valid_o && taken[free_slot_o] |-> !op_busy_i[free_slot_o]);
 
   free_no_offer_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      free_valid_o && cpl_valid_o |-> cpl.tag != free_slot_o);
+      free_valid_o && cpl_valid_o && !cpl_ready_i |-> cpl.tag != free_slot_o);
 
   first_hold_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
