@@ -36,7 +36,7 @@ LSU_LINT_WAIVERS := rtl/lint_lsu.vlt
 # repository root. TEST_BUILD_N, when given, builds the test first, so that the
 # mutant runner can tell a mutant that does not build from one that the test catches.
 TEST_OUT ?= $(CI_DIR)/test
-TEST_JOBS ?= 2
+TEST_JOBS ?= $(shell nproc)
 TEST_UNITS := fault_unit miss_tracker page_walker stlb
 TEST_TOP := top
 

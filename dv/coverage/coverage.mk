@@ -6,7 +6,7 @@ PYTHON ?= python3
 
 COV_DIR ?= $(BUILD_DIR)/cov
 COV_MIN ?= 90
-COV_JOBS ?= 2
+COV_JOBS ?= $(shell nproc)
 COV_FLAGS := --coverage-line --coverage-user
 
 # the builds take longer than the runs, so C++ is compiled without optimization
