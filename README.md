@@ -100,7 +100,7 @@ tests on the netlist, and a four-state run from unknown values through reset
 | `lint` | Verilator `-Wall` and slang on the default build, on each build with one option left out and on the build with all three left out |
 | `test` | the four unit testbenches and the top-level testbench (every directed test, the four targets, random seeds on the default build and on each build with options left out, and the case replays), with assertions on and random initial state |
 | `elab` | the synthesis tool's check for latches, combinational loops, undriven and multiply driven nets, on each build |
-| `formal` | SymbiYosys proofs of the fault unit, miss tracker, page walker and context control invariants, and of the fence invariant over the tracker, the walker and both TLBs together |
+| `formal` | SymbiYosys proofs of the fault unit, miss tracker, page walker and context control invariants, of the fence invariant over the tracker, the walker and both TLBs together, and of the load-store unit's instruction queue |
 | `coverage` | line and branch coverage over every testbench, with Chaco-VTLB's and the load-store unit's figures apart, and the test plan's cover points |
 | `spike` | the bare-metal programs run in Spike and replayed through the RTL |
 | `mutants` | the planted faults of `dv/mutants/mutants.tsv`, 30 in the translation unit and 30 in the load-store unit, each run against its test, `MUTANT_JOBS` at once (one a core by default) |
@@ -209,3 +209,162 @@ timing analysis alone. No power analysis was made.
   the refetch waits for its answer and the operand fetch unit has dropped it.
   A kill of an indexed access during its refetch, as in
   `l11_tval_refetch`, should reach it.
+
+# Vector load-store unit
+
+The vector load-store unit (`cvt_lsu_top`) is the first companion block of
+Chaco-VTLB. It executes the vector loads and stores of an RV64GCV core with a
+VLEN of 512 bits and keeps four instructions in flight. Its element, result
+and fault ports keep Chaco-VTLB's port protocol, so any translator with that
+protocol can sit behind them, and it reads and writes 64-byte lines of a data
+cache that answers loads in any order. It is written in SystemVerilog for the
+same 333 MHz clock on ASAP7 and is usable alone. Its file list is
+`rtl/cvt_lsu.f` and its package `cvt_lsu_pkg`.
+
+The block is in development. Every unit is built and runs at the top level,
+every target but one is met, and the tests pass except the performance
+checks listed under its known issues. It has not been placed and routed.
+
+```
+     instruction, commit, kill      completion, ordering
+               |                            ^
+               v                            |
+   +---------------------------------------------------+
+   |          instruction queue (4 slots)              |
+   +---------------------------------------------------+
+     | alloc, free, slot state to every unit   ^ faults, records, idle
+     v                                         |
+   +-----------+ mask, index +-----------+  beats   +-------------+
+   | operand   |------------>| address   |--------->| translation |
+   | fetch     |             | generator |          | unit        |
+   +-----------+             +-----------+          +-------------+
+     ^   | store data rows                 results,   |
+     |   v                                 records    v
+     | +-------------+  rows  +-------+  req   +--------------+   PMP
+     | | data buffer |<------>| store |<-------| memory issue |<-->check
+     | | 4 x 8 rows  |        | path  |        |              |
+     | +-------------+        +-------+        +--------------+
+     |     ^ unpack  | rows       |                 | lid table
+     |     |         v            v                 v
+     |   +-------------+  responses  +------------+
+     |   | load path   |<------------| data cache |
+     |   +-------------+             +------------+
+     |         |
+   operand   register
+   port      write
+```
+
+## Features
+
+- Unit-stride loads and stores with EEW 8 to 64, strided with negative and
+  zero stride, indexed ordered and unordered with independent index and data
+  widths, the segment forms of all three with two to eight fields,
+  fault-only-first unit-stride loads including segments, and whole-register
+  and mask loads and stores, masked and from any vstart.
+- Unit-stride runs translated by page leaders and served one 64-byte line a
+  cycle, segment runs packed and unpacked eight fields a cycle, and up to
+  eight unordered indexed elements of one line coalesced into one request.
+- Loads run speculatively, stores are translated and performed only after
+  commit, and requests leave in program order through one issue pipeline with
+  a PMP check and a one-part-at-a-time replay of a denied request.
+- Faults from translation, PMP, response errors and wrapping elements merged
+  at the lowest field, fault-only-first trimming at segment granularity, and
+  tval formed again from the instruction.
+- Kill at any stage with the first-beat hold after a kill, the tag free rule,
+  and per-tag ordering inputs and outputs against the scalar core.
+
+The ports and every rule needed to verify the block are in
+`doc/lsu_interface.rst`, the microarchitecture in `doc/lsu_architecture.rst`,
+the plan review in `doc/design_review.rst` (section Vector load-store unit)
+and the tests in `doc/test_plan.rst`. The block has no software-addressed
+registers, so there is no register header.
+
+## Measured results
+
+Every figure below was measured on the RTL of this commit by the make target
+named beside it. The targets are the specification's (interface
+specification, Targets), measured under their stated conditions with
+Chaco-VTLB connected by the system testbench.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| unit-stride stores, EEW 8 and 64, LMUL 8, aligned, over 16 KiB | at least 56 bytes a cycle | 60.01 bytes a cycle | `make test` (`lsu_sys`) |
+| unit-stride loads, the same | at least 56 bytes a cycle | 52.68 bytes a cycle (missed) | `make test` (`lsu_sys`) |
+| unit-stride stores, base misaligned by 3 bytes | at least 50 bytes a cycle | 53.72 bytes a cycle | `make test` (`lsu_sys`) |
+| unit-stride loads, base misaligned by 3 bytes | at least 50 bytes a cycle | 50.88 bytes a cycle | `make test` (`lsu_sys`) |
+| segment loads and stores, NF 2, 3, 4 and 8, EEW 8 and 32, over 8,192 fields | at least 7 fields a cycle | 7.74 to 7.78 fields a cycle for loads, 7.86 to 7.87 for stores | `make test` (`lsu_sys`) |
+| strided and indexed loads and stores, every element in its own line, 20-cycle memory | at least 0.9 elements a cycle | 0.98 (loads) and 0.99 (stores) elements a cycle, strided, ordered and unordered | `make test` (`lsu_sys`) |
+| unordered indexed loads, eight elements in one line | at least 6 elements a cycle | 6.24 elements a cycle | `make test` (`lsu_sys`) |
+| load latency, idle unit, one register, 6-cycle memory | at most 26 cycles | 26 cycles | `make test` (`lsu_sys`) |
+| store latency, idle unit, after commit | at most 16 cycles | 15 cycles | `make test` (`lsu_sys`) |
+| tests | every test passes | the five unit testbenches pass; the block testbench passes 209 of its 213 runs and the system testbench 105 of its 107, and the others are known issues below | `make test` |
+| lint and elaboration | clean | clean | `make lint`, `make elab` |
+| synthesis, slow corner, 3.0 ns | no negative slack | @SYN@ | `make synth-lsu` |
+| line and branch coverage | 90% | lines 100.0% (460 of 460), branches 99.9% (667 of 668), 6 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
+| formal proofs | at small sizes | the instruction queue proved unbounded by k-induction at depth 4 (one completion record per surviving instruction, the tag free rule, the first-beat hold, the lowest fault kept, a killed head freed within 3 cycles); its cover run reaches all 6 cover points | `make formal` |
+| mutants | 30, at most two waived | 28 killed, 1 proved equivalent with eqy, 1 waived as equivalent (reasons in the table) | `make mutants` |
+| Spike check | none | 1 program, 100 vector instructions of every form, masked and from vstart, 47 traps (33 page faults, 14 PMP access faults) and 3 trims: cause, tval, vstart, registers and memory equal | `make spike` |
+| ordering protocol models | each run under five minutes | 5 runs, no error (12.4 million states and 74 s in the largest); 12 variants, each with one rule removed, fail as expected | `make model` |
+
+The synthesis slack takes ideal clocks and estimates wires from fan-out. The
+block was not placed and routed.
+
+## Known issues
+
+- One target of the specification is missed after two rounds of RTL changes
+  aimed at it: unit-stride loads with a line-aligned base reach 52.68 bytes a
+  cycle against at least 56 (`make test`, `lsu_sys`). An LMUL 8 load holds its
+  tag from acceptance until its last register write and completion record,
+  about 37 cycles, and four tags cannot carry 512-byte loads at 56 bytes a
+  cycle with that lifetime. Memory issue still takes four registers from a
+  translation result to its request where the architecture gives two, which
+  is the largest part left to remove. Stores meet the figure (60.01).
+- Four tests of the block testbench fail, and are listed in
+  `dv/lsu_tb/known_failures.txt`: its rate and latency tests
+  (`l10_unit_rate_aligned`, `l10_unit_rate_misaligned`,
+  `l9_gather_index64_rate`, `latency_idle`) check the target figures with the
+  testbench's own translation model, which takes eight cycles where
+  Chaco-VTLB's vector TLB hit takes fewer, and they miss by up to 5.3 bytes a
+  cycle, 0.05 elements a cycle and two cycles. The targets themselves are
+  measured with Chaco-VTLB connected, above.
+- One branch of the load-store unit is reached by no test (99.9% of branches,
+  `make coverage`): the tval refetch of an index given up in
+  `cvt_lsu_queue_tval` when its slot is killed while the refetch waits and
+  operand fetch has dropped it. A kill of an indexed access during its
+  refetch should reach it.
+- Synthesis closes the clock only with the speed goal that `make synth-lsu`
+  uses (about 6% more area). At the default goal the worst slack was -205.7
+  ps against the fan-out report, on whichever carry chains the mapper chose
+  (`tools/README.rst`). The block has not been placed and routed, so no
+  layout, equivalence, netlist or four-state reset check has run on it.
+- Formal proofs cover the instruction queue only (`make formal`). The other
+  rules of the plan's proof list (no memory request before the ordering
+  input, no store translation before commit, no register write of a killed
+  or finished instruction) are concurrent assertions checked in simulation.
+- Memory issue checks a load request against kills and faults in the cycle
+  before it offers it, so a load request with bytes at or above a fault
+  reported in that same cycle can still be sent. Its data may land only in
+  bytes that the specification lets a faulting load write.
+- A register row of a load that holds bytes at or above a reported fault is
+  written with whatever its data buffer row held for the unloaded bytes,
+  which can be data of an earlier instruction. The vector specification
+  allows any value there, but the byte enables are not cut at the fault.
+- A denied line request is checked again one field part a cycle, up to 64
+  cycles for 8-bit fields.
+- Killed loads queued behind a store that waits for its store data rows are
+  dropped only when they reach the head of the store path's queue, and
+  register writes are picked by slot index rather than age.
+- A store that waits for its commit holds every younger instruction at the
+  address generator, as the plan states.
+- The protocol models' counterexamples are covered by the tests and checks
+  that the test plan lists for each rule, but not every counterexample has a
+  directed test that replays its exact sequence. The models leave out
+  multi-element stores, fault-only-first trims, response errors, wrapping
+  elements, operand data, register writes, segments, coalescing, fences and
+  page walks (`model/README.rst`).
+- Only the default configuration of `cvt_lsu_cfg_t` is simulated. The system
+  testbench has no scalar core (the block testbench checks the hold rule),
+  and its page tables change only while the block is idle. The Spike program
+  has no 2 MiB pages, no U-mode, no response errors and no misaligned
+  elements, which Spike traps; the block testbench covers them against the
+  model.
