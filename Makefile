@@ -25,13 +25,18 @@ BUILD_WRAPPER := syn/cvt_build.sv
 LINT_WAIVERS := rtl/lint.vlt
 SLANG_WAIVERS := rtl/lint_slang.f
 
+# the vector load-store unit, a block of its own beside the translation unit
+LSU_LIST := $(RTL_DIR)/cvt_lsu.f
+LSU_TOP := cvt_lsu_top
+LSU_LINT_WAIVERS := rtl/lint_lsu.vlt
+
 # test lists
 #
 # Every name N in TEST_UNITS or TEST_TOP runs the command TEST_CMD_N from the
 # repository root. TEST_BUILD_N, when given, builds the test first, so that the
 # mutant runner can tell a mutant that does not build from one that the test catches.
 TEST_OUT ?= $(CI_DIR)/test
-TEST_JOBS ?= 2
+TEST_JOBS ?= $(shell nproc)
 TEST_UNITS := fault_unit miss_tracker page_walker stlb
 TEST_TOP := top
 
@@ -65,7 +70,8 @@ SPIKE_REPLAY_BUILD ?= mkdir -p $(CURDIR)/$(BUILD_DIR)/spike/tb && \
 SPIKE_REPLAY_CMD ?= $(BUILD_DIR)/spike/tb/cvt_tb --replay
 
 # protocol models
-MODELS := messages messages_live resolve_pipe resolve_pipe_uncovered
+MODELS := messages messages_live resolve_pipe resolve_pipe_uncovered \
+  lsu_order lsu_order_one_tag lsu_order_three_vector lsu_pipe lsu_pipe_three
 MODEL_DIR ?= model
 MODEL_OUT ?= $(CI_DIR)/model
 RUMUR ?= rumur
@@ -77,29 +83,108 @@ MODEL_EDIT_messages_live := -e 's/^  MaxRebind: 1;/  MaxRebind: 0;/' \
   -e 's/^  CheckLiveness: false;/  CheckLiveness: true;/'
 MODEL_BASE_resolve_pipe_uncovered := resolve_pipe
 MODEL_EDIT_resolve_pipe_uncovered := -e 's/^  FenceCovers: true;/  FenceCovers: false;/'
+MODEL_BASE_lsu_order_one_tag := lsu_order
+MODEL_EDIT_lsu_order_one_tag := -e 's/^  NumTag: 2;/  NumTag: 1;/'
+MODEL_BASE_lsu_order_three_vector := lsu_order
+MODEL_EDIT_lsu_order_three_vector := -e 's/^  NumVec: 2;/  NumVec: 3;/' \
+  -e 's/^  NumScalar: 2;/  NumScalar: 1;/' -e 's/^  MaxDeny: 1;/  MaxDeny: 0;/'
+MODEL_BASE_lsu_pipe_three := lsu_pipe
+MODEL_EDIT_lsu_pipe_three := -e 's/^  NumInst: 2;/  NumInst: 3;/'
+
+# variants with one rule removed, each of which must fail with one of the messages
+# that its pattern allows; the verifier's threads decide which error is found first
+MODEL_FAILS := lsu_order_no_beat_hold lsu_order_early_completion lsu_order_early_commit_vector \
+  lsu_order_early_commit_no_trap lsu_order_free_before_record lsu_order_free_before_write \
+  lsu_order_order_drop lsu_pipe_hold_bypass lsu_pipe_hold_accepted_only lsu_pipe_drop_early \
+  lsu_pipe_stage2_no_fault lsu_pipe_free_early
+MODEL_BASE_lsu_order_no_beat_hold := lsu_order
+MODEL_EDIT_lsu_order_no_beat_hold := -e 's/^  FirstBeatHold: true;/  FirstBeatHold: false;/'
+MODEL_EXPECT_lsu_order_no_beat_hold := committed instruction flushed
+MODEL_BASE_lsu_order_early_completion := lsu_order
+MODEL_EDIT_lsu_order_early_completion := \
+  -e 's/^  CompletionAfterRecord: true;/  CompletionAfterRecord: false;/'
+MODEL_EXPECT_lsu_order_early_completion := committed instruction flushed
+MODEL_EARLY_COMMIT := -e 's/^  CommitAfterOlder: true;/  CommitAfterOlder: false;/'
+MODEL_BASE_lsu_order_early_commit_vector := lsu_order
+MODEL_EDIT_lsu_order_early_commit_vector := $(MODEL_EARLY_COMMIT) \
+  -e 's/^  NumScalar: 2;/  NumScalar: 0;/' -e 's/^  NumInst: 4;/  NumInst: 2;/' \
+  -e 's/^  scalars: 0..NumScalar;/  scalars: 0..1;/'
+MODEL_EXPECT_lsu_order_early_commit_vector := committed instruction killed
+MODEL_BASE_lsu_order_early_commit_no_trap := lsu_order
+MODEL_EDIT_lsu_order_early_commit_no_trap := $(MODEL_EARLY_COMMIT) \
+  -e 's/^  MaxTrap: 1;/  MaxTrap: 0;/' -e 's/^  traps: 0..MaxTrap;/  traps: 0..1;/' \
+  -e 's/^  MaxDeny: 1;/  MaxDeny: 0;/' -e 's/^  denies: 0..MaxDeny;/  denies: 0..1;/'
+MODEL_EXPECT_lsu_order_early_commit_no_trap := load sees the latest older store
+MODEL_BASE_lsu_order_free_before_record := lsu_order
+MODEL_EDIT_lsu_order_free_before_record := \
+  -e 's/^  TagFreeAfterRecord: true;/  TagFreeAfterRecord: false;/'
+MODEL_EXPECT_lsu_order_free_before_record := (result|record) for a tag that expects none
+MODEL_BASE_lsu_order_free_before_write := lsu_order
+MODEL_EDIT_lsu_order_free_before_write := \
+  -e 's/^  TagFreeAfterWrites: true;/  TagFreeAfterWrites: false;/'
+MODEL_EXPECT_lsu_order_free_before_write := \
+  committed store never performed|load sees the latest older store|deadlock
+MODEL_BASE_lsu_order_order_drop := lsu_order
+MODEL_EDIT_lsu_order_order_drop := -e 's/^  OrderHeldToFree: true;/  OrderHeldToFree: false;/'
+MODEL_EXPECT_lsu_order_order_drop := deadlock
+MODEL_BASE_lsu_pipe_hold_bypass := lsu_pipe
+MODEL_EDIT_lsu_pipe_hold_bypass := -e 's/^  HoldRegistered: true;/  HoldRegistered: false;/'
+MODEL_EXPECT_lsu_pipe_hold_bypass := committed instruction flushed
+MODEL_BASE_lsu_pipe_hold_accepted_only := lsu_pipe
+MODEL_EDIT_lsu_pipe_hold_accepted_only := \
+  -e 's/^  HoldCountsOffered: true;/  HoldCountsOffered: false;/'
+MODEL_EXPECT_lsu_pipe_hold_accepted_only := committed instruction flushed
+MODEL_BASE_lsu_pipe_drop_early := lsu_pipe
+MODEL_EDIT_lsu_pipe_drop_early := -e 's/^  DropRegistered: true;/  DropRegistered: false;/'
+MODEL_EXPECT_lsu_pipe_drop_early := scalar load sees every older vector write
+MODEL_BASE_lsu_pipe_stage2_no_fault := lsu_pipe
+MODEL_EDIT_lsu_pipe_stage2_no_fault := \
+  -e 's/^  FaultStopsStage2: true;/  FaultStopsStage2: false;/'
+MODEL_EXPECT_lsu_pipe_stage2_no_fault := store write above a denied element
+MODEL_BASE_lsu_pipe_free_early := lsu_pipe
+MODEL_EDIT_lsu_pipe_free_early := -e 's/^  FreeSeesIssue: true;/  FreeSeesIssue: false;/'
+MODEL_EXPECT_lsu_pipe_free_early := load response for a freed tag
 MODEL_CC ?= cc
 MODEL_CFLAGS ?= -O2 -mcx16 -pthread
 
 # mutants of these tests run in CI; a test joins once it first passes
-MUTANT_TESTS ?= fault_unit miss_tracker page_walker stlb top
+MUTANT_TESTS ?= fault_unit miss_tracker page_walker stlb top lsu_agu lsu_load lsu_queue lsu_store \
+  lsu_issue
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_OUT ?= $(BUILD_DIR)/mutants
 MUTANT_TIMEOUT ?= 300
+MUTANT_JOBS ?= $(shell nproc)
 MUTANT_SEED ?= chaco-vtlb-1
 MUTANT_TOP_TEST ?= top
+MUTANT_LSU_SEED ?= lsu-1
 
 include tools/flow.mk
 
-.PHONY: help lint test model mutants mutants-draw mutants-all clean
+# load-store unit testbenches, each adding itself to TEST_UNITS
+include dv/lsu_agu/lsu_agu.mk dv/lsu_load/lsu_load.mk dv/lsu_queue/lsu_queue.mk \
+  dv/lsu_store/lsu_store.mk dv/lsu_issue/lsu_issue.mk dv/lsu_tb/lsu_tb.mk dv/lsu_sys/lsu_sys.mk
+
+.PHONY: help lint test model mutants mutants-draw mutants-draw-lsu mutants-all clean
 
 help:
-	@echo "targets: lint test elab coverage formal mutants model synth spike pnr clean"
+	@echo "targets: lint test elab coverage formal mutants model synth synth-lsu spike pnr clean"
 	@echo "layout and release checks: layout equiv-synth netsim-synth xreset-synth equiv-route netsim-route xreset-route"
 
 # lint
 
-lint: $(addprefix lint-,$(BUILDS))
-	@echo "lint: $(words $(BUILDS)) builds clean"
+lint: $(addprefix lint-,$(BUILDS)) lint-lsu
+	@echo "lint: $(words $(BUILDS)) builds and the load-store unit clean"
+
+lint-lsu:
+	@mkdir -p $(CI_DIR)/lint
+	@echo "lint lsu (verilator)"
+	@$(VERILATOR) --lint-only -Wall --top-module $(LSU_TOP) $(LSU_LINT_WAIVERS) -f $(LSU_LIST) \
+	  > $(CI_DIR)/lint/verilator_lsu.log 2>&1 \
+	  || { cat $(CI_DIR)/lint/verilator_lsu.log; exit 1; }
+	@echo "lint lsu (slang)"
+	@$(SLANG) --top $(LSU_TOP) -Wextra -Werror --error-limit 0 -f $(SLANG_WAIVERS) -f $(LSU_LIST) \
+	  > $(CI_DIR)/lint/slang_lsu.log 2>&1 \
+	  || { cat $(CI_DIR)/lint/slang_lsu.log; exit 1; }
 
 lint-%:
 	@mkdir -p $(CI_DIR)/lint
@@ -158,20 +243,30 @@ model:
 	  timeout 300 $(MODEL_OUT)/$(m) > $(MODEL_OUT)/$(m).log 2>&1 \
 	    || { tail -n 40 $(MODEL_OUT)/$(m).log; echo "model $(m) failed"; exit 1; }; \
 	  grep -A2 "State Space Explored" $(MODEL_OUT)/$(m).log | tail -n 1;)
+	@$(foreach m,$(MODEL_FAILS),\
+	  echo "model $(m), must fail"; \
+	  sed -e '' $(MODEL_EDIT_$(m)) $(MODEL_DIR)/$(MODEL_BASE_$(m)).m > $(MODEL_OUT)/$(m).m; \
+	  $(RUMUR) $(RUMUR_FLAGS) --output $(MODEL_OUT)/$(m).c $(MODEL_OUT)/$(m).m; \
+	  $(MODEL_CC) $(MODEL_CFLAGS) -o $(MODEL_OUT)/$(m) $(MODEL_OUT)/$(m).c; \
+	  if timeout 300 $(MODEL_OUT)/$(m) > $(MODEL_OUT)/$(m).log 2>&1; then \
+	    echo "model $(m) found no error"; exit 1; fi; \
+	  grep -A2 "error trace for" $(MODEL_OUT)/$(m).log | grep -qE '$(MODEL_EXPECT_$(m))' \
+	    || { tail -n 40 $(MODEL_OUT)/$(m).log; echo "model $(m) did not fail with: $(MODEL_EXPECT_$(m))"; exit 1; }; \
+	  grep -A2 "error trace for" $(MODEL_OUT)/$(m).log | tail -n 1;)
 
 # formal proofs
 
 FORMAL_DIR ?= formal
 FORMAL_OUT ?= $(BUILD_DIR)/formal
 FORMAL_PROOFS ?= cvt_ctx_fence cvt_page_walker cvt_miss_tracker cvt_fault_unit cvt_fence_fill \
-  cvt_fence_fill_cover
+  cvt_fence_fill_cover cvt_lsu_queue
 FORMAL_TIMEOUT ?= 300
 SBY ?= sby
 
 .PHONY: formal
 
 # proofs whose .sby file also has a cover task, run to show the depths the proof reaches
-FORMAL_COVERS ?= cvt_fault_unit
+FORMAL_COVERS ?= cvt_fault_unit cvt_lsu_queue
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-cover-,$(FORMAL_COVERS))
 	@echo "formal: $(words $(FORMAL_PROOFS) $(FORMAL_COVERS)) runs passed"
@@ -204,14 +299,19 @@ include dv/coverage/coverage.mk
 
 mutants:
 	$(if $(strip $(MUTANT_TESTS)),@dv/mutants/run.sh --table $(MUTANT_TABLE) --out $(MUTANT_OUT) \
-	  --timeout $(MUTANT_TIMEOUT) --tests "$(MUTANT_TESTS)",@echo "mutants: no test listed in MUTANT_TESTS")
+	  --timeout $(MUTANT_TIMEOUT) --jobs $(MUTANT_JOBS) --tests "$(MUTANT_TESTS)",@echo "mutants: no test listed in MUTANT_TESTS")
 
 mutants-draw:
 	$(PYTHON) dv/mutants/draw.py --seed $(MUTANT_SEED) --top-test $(MUTANT_TOP_TEST) \
 	  --table $(MUTANT_TABLE) --work $(MUTANT_OUT)
 
+mutants-draw-lsu:
+	$(PYTHON) dv/mutants/draw.py --block lsu --seed $(MUTANT_LSU_SEED) \
+	  --table $(MUTANT_TABLE) --work $(MUTANT_OUT)
+
 mutants-all:
-	@dv/mutants/run.sh --table $(MUTANT_TABLE) --out $(MUTANT_OUT) --timeout $(MUTANT_TIMEOUT)
+	@dv/mutants/run.sh --table $(MUTANT_TABLE) --out $(MUTANT_OUT) --timeout $(MUTANT_TIMEOUT) \
+	  --jobs $(MUTANT_JOBS)
 
 # spike check
 
@@ -220,3 +320,15 @@ include dv/spike/spike.mk
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# spike check of the load-store unit: its program's log replayed through the system testbench
+.PHONY: spike-lsu
+spike: spike-lsu
+
+spike-lsu:
+	@mkdir -p $(SPIKE_OUT)/lsu_sys
+	@$(MAKE) --no-print-directory -C dv/lsu_sys spike VERILATOR="$(SIM_VERILATE)" \
+	  BUILD=$(abspath $(SPIKE_OUT))/lsu_sys JOBS=$(TEST_JOBS) SPIKE=$(abspath $(SPIKE)) \
+	  > $(SPIKE_OUT)/lsu_sys/spike.log 2>&1 \
+	  || { tail -n 40 $(SPIKE_OUT)/lsu_sys/spike.log; echo "spike-lsu failed"; exit 1; }
+	@tail -n 2 $(SPIKE_OUT)/lsu_sys/spike.log

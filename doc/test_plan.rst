@@ -58,8 +58,9 @@ Coverage
 runs the list above, merges the counts and checks three things:
 
 - At least 90% of the coverage points of the RTL files are hit, for lines and
-  for branches separately. Points are merged by source position, so a point
-  counts as hit when any instance, build or test reaches it.
+  for branches separately, and for Chaco-VTLB and the vector load-store unit
+  (``rtl/cvt_lsu_*.sv``) apart. Points are merged by source position, so a
+  point counts as hit when any instance, build or test reaches it.
 - Every exclusion in ``dv/coverage/exclusions.tsv`` gives its reason, still
   matches the source text it names, and removes at least one point.
 - Every cover point in the tables below is reached at least once.
@@ -457,3 +458,566 @@ The check fails when any of these holds:
   record, is unknown while its valid is high,
 - an instruction ends with an outcome other than Complete, or a fault record
   or the fence acknowledge does not arrive within 3,000 cycles.
+
+Vector load-store unit
+----------------------
+
+The vector load-store unit (``cvt_lsu_top``) is verified alone by a block
+testbench in ``dv/lsu_tb``. A thin wrapper, ``lsu_tb_top``, splits the port
+structs into plain fields, and a C++ harness drives every port from models of
+the block's neighbours. Expected values come from the transaction-level model
+in ``dv/lsu_model``, which is written from the load-store unit interface
+specification and the vector specification's chapter Vector Loads and Stores.
+Every test runs on a fixed seed, from a random initial state, with assertions
+on, and fails on a failed assertion, a mismatch, a protocol violation or a
+cycle with no transfer for 4,000 cycles while work is pending.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model takes one decoded instruction, its mask, index and store data
+registers, the old destination group, and a world of three maps: a page map
+that translates each 4 KiB virtual page or faults it for loads and stores,
+PMP deny ranges, and a set of lines whose every load returns an error. Faults
+are therefore fixed by the maps. A field part is PMP-denied when any of its
+bytes lies in a denied range, and a load part faults when its line is an error
+line.
+
+.. list-table:: Model results
+   :header-rows: 1
+   :widths: 24 76
+
+   * - result
+     - content
+   * - fields
+     - every active field with its segment, register row and byte, address,
+       and parts split at line boundaries, each with its physical address
+   * - reported fault
+     - the lowest faulting field over all sources, ordered by field and, in a
+       field, first part before second; within a part a wrapping field
+       first, then translation, PMP deny and response error
+   * - completion record
+     - Complete, Trap or Trim with cause, tval and the segment, by the
+       fault-only-first rule at segment granularity
+   * - fields sent
+     - the field indices the address generator must send: every active field,
+       or the page leaders of a unit-stride form, below a wrapping field
+   * - register bytes
+     - for a load, the value of every body byte of segments below the fault,
+       any value for body bytes at or above it, and no write to any other
+       byte
+   * - memory writes
+     - for a store, every byte of every field below the fault, in field
+       order, and the first part of a field whose second part is PMP-denied
+       as a byte that may be written
+   * - D pages
+     - the pages whose D a store must leave set, and those it may set, which
+       add the pages above a PMP deny up to the next translation fault
+
+Memory is sparse and byte-wide, and each byte holds a set of possible values,
+so a byte that a store may or may not have written is carried forward. A load
+checks each byte against the set, and the final memory is compared byte by
+byte.
+
+Port models
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - port
+     - model
+   * - instruction, commit, kill
+     - a core that dispatches a program of vector and scalar operations in
+       order, commits the oldest instruction only when every older one
+       retired without a trap or its trap was taken first, takes a trap by
+       killing every younger instruction, and kills at random
+   * - ordering
+     - the core raises ``ord_clear_i`` of an instruction once every older
+       scalar store performed; scalar loads wait for the hold rule on older
+       vector stores, scalar stores for every older instruction to retire
+   * - element, result, fault
+     - a translation model with Chaco-VTLB's port protocol: result groups in
+       element order with random latency and misses, split at more than four
+       pages, an empty group for an empty last beat at random, fault records
+       after the last group, fault-only-first trims, the trap flush window,
+       exact D setting and the tag reuse rule
+   * - memory request, response
+     - a data cache that accepts requests in order with back-pressure,
+       answers loads after random latency in any order, posts stores, and
+       answers every load of an error line with an error
+   * - PMP
+     - answers the range of the previous cycle from the deny ranges
+   * - operand request, data
+     - answers in request order three or more cycles later, with
+       back-pressure on both sides
+   * - register write, completion
+     - random back-pressure
+
+Checks
+~~~~~~
+
+Each completion record is compared with the model once every older operation
+in program order has been checked, so loads are checked against memory as it
+stood at their place in the program. The harness also checks, as the
+transfers happen:
+
+- every valid and ready output, and ``ord_pending_o``, is low in reset, and
+  the instruction port is ready with tag 0 in the first cycle after it,
+- a payload offered at a handshake output is held until its transfer,
+- tags follow ring order, and a tag is not reused by a first beat before the
+  record of its previous instruction,
+- beats keep the address generator obligations, carry the fields the model
+  expects at the expected addresses, and a store sends none before commit,
+- no first beat follows a kill before the records of the killed instructions
+  that offered a beat, and nothing new of a killed instruction is offered,
+- a completion record follows its translation record and the responses of
+  its loads (a read is counted against a load when exactly one load in
+  flight owns all its bytes), and no register write or beat of an
+  instruction follows its completion record,
+- register writes touch body bytes only, each row at most once,
+- no memory request reaches a PMP-denied byte, writes only bytes that a store
+  in flight may write, and leaves only while the instruction's ordering
+  input has been high,
+- ``ord_pending_o`` rises after a store's acceptance, is high for every
+  accepted write, is low at its completion record, and is low for loads,
+- load identifiers are unique among outstanding loads, and PMP ranges lie
+  within one line.
+
+Tests
+~~~~~
+
+Every directed test runs on seed 1. ``random``, ``random_faults`` and
+``random_kill`` run on seeds 1 to 40, ``random_eager`` and ``random_reset`` on
+seeds 1 to 24, and ``random_long`` on seeds 1 to 8. A random program holds 300
+operations, about a quarter of them scalar, and ``random_long`` holds 3,000. ``model_check`` checks the model alone against worked examples.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - test
+     - content
+   * - ``unit_stride``
+     - loads and stores of EEW 8 to 64, aligned, misaligned and across pages
+   * - ``strided``
+     - positive, negative, zero and page-sized strides
+   * - ``indexed_unordered``, ``indexed_ordered``
+     - every pair of index and data width, repeated indices, index values
+       that sign extension would get wrong
+   * - ``segments``
+     - unit-stride, strided and indexed segment forms, NF 2 to 8
+   * - ``fault_only_first``
+     - trims at segments above 0, traps in segment 0, element 0 masked off,
+       trims on a response error and a PMP deny
+   * - ``whole_register``, ``mask_load_store``
+     - the two forms as the dispatcher encodes them
+   * - ``masks_vstart``
+     - masks, vstart, evl 0, vstart at or above evl, all segments masked off
+   * - ``fault_translation``, ``fault_pmp``, ``fault_response``,
+       ``fault_wrap``
+     - each fault source on every form, second parts included
+   * - ``rows_before_record``
+     - ordered gathers over two rows alternating with one-segment gathers of
+       five fields, every row written before the completion record
+   * - ``scalar_ordering``
+     - scalar stores before vector accesses, scalar loads after vector
+       stores
+   * - ``latency_idle``
+     - the load and store latency targets
+   * - ``random``, ``random_faults``
+     - random programs of every form with back-pressure at every port, the
+       second over faulting pages, PMP holes and error lines
+   * - ``random_eager``
+     - random programs over faults in which the core commits every
+       instruction in the cycle after its acceptance, so a committed store
+       behind a trap is performed or flushed
+   * - ``random_kill``, ``random_reset``
+     - random programs with kills and traps, and with four resets under
+       traffic
+   * - ``random_long``
+     - long programs with faults and rare kills, committed at acceptance on
+       odd seeds
+
+Design review cases
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 36 54
+
+   * - finding
+     - test
+     - case
+   * - L1
+     - ``l1_killed_gather_flush``, ``l1_pmp_trap_before_record``
+     - a gather killed after its first beat whose slow walk traps, then a
+       committed store and a load; a load that traps on a PMP deny while a
+       later field walks slowly into a translation fault
+   * - L2
+     - ``l2_kill_unsent``, ``l2_kill_held_beat``, ``l2_kill_between_beats``,
+       ``l2_no_active_field``
+     - a store waiting for commit and three loads killed before any beat; a
+       kill while the element port holds a beat; a kill in the cycle a
+       middle beat is taken; instructions with no active field
+   * - L3
+     - ``l3_tag_reuse_in_flight``
+     - kills with operand data in flight and register writes held, gathers
+       that fault early with responses outstanding
+   * - L4
+     - ``l4_late_responses``
+     - response error and PMP deny mid-gather with responses up to 120
+       cycles late, and a trim
+   * - L5
+     - ``l5_coalesced_gather``
+     - gathers and scatters of one line with permuted, repeated and masked
+       indices
+   * - L6
+     - ``l6_segment_unpack_rate``
+     - unit-stride segment loads and stores of NF 2, 3, 4 and 8 and EEW 8
+       and 32, fields a cycle for each
+   * - L7
+     - ``l7_store_then_scalar_load``
+     - vector store, then scalar loads and stores on the same line
+   * - L8
+     - ``l8_wrap_dclear_above``, ``l8_segment_store_fault``
+     - a scatter with a wrapping field and a D-clear page above it; stores
+       faulting inside a segment, with D of every page compared
+   * - L9
+     - ``l9_gather_index64_rate``
+     - coalesced gathers with 64-bit indices, elements a cycle
+   * - L10
+     - ``l10_unit_rate_aligned``, ``l10_unit_rate_misaligned``
+     - unit-stride loads and stores over 16 KiB, aligned and misaligned by
+       3 bytes, bytes a cycle
+   * - L11
+     - ``l11_tval_refetch``
+     - PMP deny and response error on strided and indexed fields, and on
+       the second part of a split field
+   * - L12
+     - ``l12_reset_mid_traffic``
+     - reset in mid-traffic, then an instruction in the first cycle after it
+   * - L13
+     - ``l13_strided_rate_20``
+     - strided and indexed loads, every element in its own line, 20-cycle
+       memory, elements a cycle
+   * - L14
+     - ``l14_element_rate_lmul8``
+     - strided and indexed loads and stores at LMUL 8, elements a cycle
+
+The rules that the ordering protocol models confirm are covered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 54
+
+   * - rule
+     - test or check
+   * - no first beat after a kill before the killed records
+     - ``l1_killed_gather_flush``, and the first-beat check in every run
+   * - the hold ends only in the cycle after the last record
+     - the first-beat check, which needs the record in an earlier cycle
+   * - a completion record waits for its translation record
+     - ``l1_pmp_trap_before_record``, and the completion check in every run
+   * - commit only when no older instruction can trap or be killed
+     - the core model's commit rule, and ``random_eager`` for early commits
+   * - a tag frees only after its record, responses and writes
+     - ``l3_tag_reuse_in_flight``, ``rows_before_record``
+   * - ``ord_clear_i`` held until retirement or kill
+     - the core model, and the ordering check on every new request
+   * - ``ord_pending_o`` falls in the cycle after the last write
+     - ``l7_store_then_scalar_load``, and the check that a store's own bit
+       is high when its write is accepted
+   * - the second issue stage drops a request after a recorded fault
+     - ``fault_pmp``, ``l4_late_responses``, and the check that every
+       written byte belongs to a store field below its fault
+
+The rate tests check the figures of the specification's targets with the
+testbench's translation model (eight cycles, always ready) in place of
+Chaco-VTLB, one run for each width, form and direction, and print each
+figure. They are a block-level check. The targets
+themselves are measured with Chaco-VTLB connected, which this testbench does
+not do.
+
+Cover points
+~~~~~~~~~~~~
+
+Each run prints a count for every cover point, and the run script adds them
+up over all runs and lists the points that no run reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - cover point
+     - event
+   * - ``unit_load`` to ``indexed_ordered_store``
+     - an instruction of the form, load or store, checked against the model
+   * - ``segment_load``, ``segment_store``
+     - a segment instruction checked
+   * - ``fof_trim``, ``fof_trap``
+     - a fault-only-first load that trims, or traps
+   * - ``fault_translation``, ``fault_pmp_first_part``,
+       ``fault_pmp_second_part``, ``fault_response``, ``fault_wrap``
+     - a reported fault of the source, matching the model
+   * - ``outcome_flush``
+     - a completion record with outcome Flush
+   * - ``kill_before_beat``, ``kill_after_beat``, ``kill_held_beat``
+     - a kill of an instruction that offered no beat, that offered one, and
+       one whose beat is held by the element port
+   * - ``trap_kill``, ``commit_and_kill``
+     - a kill after a trap, and a commit and a kill in one cycle
+   * - ``group_split``, ``empty_last_beat``, ``straddle_result``
+     - a beat returned in several groups, an empty last beat, a result
+       across a page
+   * - ``response_out_of_order``, ``loads_outstanding_16``,
+       ``memory_backpressure``
+     - a load answered before an older one, 16 loads outstanding, a request
+       held by the data cache
+   * - ``ordering_wait``, ``hold_rule_wait``
+     - an instruction whose ordering input rose after its acceptance, a
+       scalar load held by the hold rule
+   * - ``reset_in_traffic``, ``first_cycle_instruction``
+     - a reset with instructions in flight, an instruction offered in the
+       first cycle after reset
+   * - ``register_backpressure``, ``completion_backpressure``,
+       ``operand_backpressure``, ``partial_row_write``
+     - back-pressure at each port, a register write with some bytes
+       disabled
+
+Coverage of the block
+~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage`` builds the block testbench and the unit testbenches of the
+block (``dv/lsu_agu``, ``dv/lsu_load``, ``dv/lsu_queue``, ``dv/lsu_issue``,
+and ``dv/lsu_store`` with its operand fetch testbench) with line and branch
+coverage. It runs every directed test on seed 1, ``random``,
+``random_faults``, ``random_eager`` and ``random_kill`` on seed 1,
+``random_reset`` and ``random_long`` on seeds 1 and 2, and the unit
+testbenches on the seeds and settings of ``make test``. A run of the block
+passes only when it exits with status 0 and prints a PASS line. A failed
+block test that is named in ``dv/lsu_tb/known_failures.txt`` still
+contributes its counts, and any other failed run fails the check.
+
+The cover point counts are read from the ``cover`` lines of the block
+testbench's logs and added up over the runs. Every point that the testbench
+prints and every point named in the table above must be reached, so the forms
+between ``unit_load`` and ``indexed_ordered_store`` are taken from the
+testbench's own list. A ``cover`` line that cannot be read fails the check.
+
+Running
+~~~~~~~
+
+``dv/lsu_tb/lsu_tb.mk``, included after the flow include, adds the testbench
+to ``make test`` as ``lsu_tb``, and its target ``lsu-tb-test`` builds and runs
+it alone. ``make -C dv/lsu_tb BUILD=<folder> VERILATOR=<simulator command>``
+builds the testbench and the model check, and ``LSU_TB_BIN=<folder>
+dv/lsu_tb/run_tests.sh <jobs>`` runs every test, prints one PASS or FAIL line
+each and exits non-zero on a failure. A test named in
+``dv/lsu_tb/known_failures.txt`` (one test and its reason a line) is reported
+as a known issue and does not fail the run, and a listed test that passes is
+reported as such. Random tests are named with their seed (``random_kill.3``).
+Setting ``LSU_TB_TRACE`` prints every transfer of a run.
+
+Load-store unit system testbench
+--------------------------------
+
+The system testbench runs ``cvt_lsu_top`` with Chaco-VTLB behind its
+translation ports. The wrapper ``lsu_sys_top`` in ``dv/lsu_sys`` instantiates
+both blocks, connects the element, result and fault ports between them, and
+splits every other port struct into plain fields. A C++ harness plays the core,
+the vector register file, the data cache, the walker memory and the PMP. The
+data cache and the walker share one physical memory, which holds the Sv39 page
+tables as well as the data, so every store accepted at the memory port is seen
+by later loads and page walks. Expected register and memory contents come from
+the load-store unit model in ``dv/lsu_model``. Its page map is built by walking
+the tables in memory with Chaco-VTLB's model in ``dv/model`` under the current
+context, and it is built again after every change to the tables. Every test
+runs on a fixed seed, with assertions on and from a random initial state.
+
+Harness
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - port
+     - model
+   * - instruction, commit, kill
+     - a core that commits in program order. Under the target conditions each
+       instruction is committed in the cycle after its acceptance. In the
+       random tests an instruction is committed once no older instruction can
+       trap or be killed, as the model predicts, a trap record is followed by
+       a kill of the oldest younger instruction in flight, and instructions
+       are killed at random
+   * - ordering
+     - ``ord_clear_i`` of each tag is high, or in the random tests rises one
+       to four cycles after acceptance
+   * - context, fence
+     - a context write to Sv39 after reset. The random tests switch between
+       two address spaces that share the leaf table, send SFENCE.VMA of every
+       form in mid-traffic, and change page tables only when the unit is idle,
+       followed by a covering fence
+   * - memory request, response
+     - a data cache that accepts requests in order, holds up to 32 loads,
+       returns each line as it stood at acceptance after a fixed or random
+       latency and in any order, writes stores at once, and answers loads of
+       error lines with ``err``
+   * - walker memory
+     - reads and compare-and-swap on the same memory, answered in any order,
+       with access errors on chosen PTE addresses
+   * - PMP
+     - answers the range of the previous cycle from the deny ranges
+   * - operand request, data
+     - answers in request order three cycles after the request, later under
+       back-pressure
+   * - register write, completion
+     - always ready, or random back-pressure
+
+Each instruction is checked once every older one in program order is settled,
+so a load is compared with memory as it stood at its place in the program. A
+killed instruction, and every instruction younger than a trap, is dropped from
+the program and must leave no trace in memory. At the end the whole memory is
+compared with the model, and so is the D bit of every writable page that was
+mapped with D clear. The harness also fails a run on any of these:
+
+- a failed assertion, or a payload changed or withdrawn before its transfer,
+- a valid or ready output high in reset, or the instruction port not ready
+  with tag 0 in the first cycle after it,
+- a tag out of ring order, or given while its previous instruction is in
+  flight,
+- an operand request outside the instruction's groups, or a mask or store
+  data row requested twice,
+- a row written twice, after the completion record, for a store, or with a
+  byte enabled outside the body,
+- a completion record or register write first offered after the kill of its
+  instruction, or a second completion record,
+- a store beat before the store's commit,
+- a memory request with no byte enabled, over a PMP-denied range, reusing an
+  outstanding load identifier, while no instruction in flight has seen its
+  ordering bit high in an earlier cycle, or a store request while no committed
+  store is in flight,
+- a PMP range that leaves its line,
+- an ``ord_pending_o`` bit high for a load, for a tag never held, in the
+  acceptance cycle or while the store's record is offered, or low in the cycle
+  after a store's acceptance,
+- 20,000 cycles with no acceptance, completion or kill while work is pending.
+
+Targets
+~~~~~~~
+
+Each target has a test that measures it under the conditions of the load-store
+unit interface specification: Chaco-VTLB connected, memory always ready with a
+fixed latency of 6 cycles (20 where stated), operand data three cycles after
+the request, every other port always ready and every instruction committed in
+the cycle after its acceptance. The stream is run once to make every page
+resident and then again to measure it. A throughput is the stream's amount
+divided by the cycles from the first acceptance to the last completion record,
+both included. The data of both passes is checked like any other test. Each
+test prints ``target NAME measured FIGURE required FIGURE`` and fails when the
+figure is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 50 20
+
+   * - tests
+     - stream
+     - required
+   * - ``unit_{load,store}_{e8,e64}``
+     - 32 unit-stride instructions at LMUL 8 over 16 KiB, line-aligned base
+     - 56 bytes a cycle
+   * - ``unit_{load,store}_{e8,e64}_mis3``
+     - the same, base 3 bytes past a line
+     - 50 bytes a cycle
+   * - ``seg_{load,store}_nf{2,3,4,8}_{e8,e32}``
+     - unit-stride segments, EMUL 4, 2, 2 and 1, the largest ``evl``, at
+       least 8,192 fields
+     - 7 fields a cycle
+   * - ``strided_{load,store}``, ``indexed_unord_{load,store}``,
+       ``indexed_ord_{load,store}``
+     - 16 instructions of 128 elements at SEW 32 and LMUL 8 (32-bit indices),
+       each element in its own line (stride 64, or indices that shuffle the
+       lines of an 8 KiB window), 20-cycle memory
+     - 0.9 elements a cycle
+   * - ``indexed_unord_line_load``
+     - 32 unordered indexed loads of 64 elements at SEW 64 and LMUL 8, each
+       line holding eight consecutive elements in shuffled order
+     - 6 elements a cycle
+   * - ``load_latency``
+     - one 64-byte load on an idle unit, acceptance to first register write
+     - at most 26 cycles
+   * - ``store_latency``
+     - one 64-byte store on an idle unit, commit to first memory write
+     - at most 16 cycles
+
+Random tests
+~~~~~~~~~~~~
+
+``random`` runs 25 batches of 40 instructions over a 40-page region. Forms,
+element widths, field counts, EMUL, ``evl``, ``vstart``, masks, strides and
+indices are random within the limits of the specification, and some bases and
+indices are misaligned or wrap past the top of the address space. Most
+fault-only-first loads start a few fields before a page boundary. The region
+has writable pages with D set and with D clear, read-only pages, holes,
+supervisor-inaccessible user pages and leaves whose PTE read errors, two PMP
+holes and two error lines, and a 2 MiB page beside it takes a tenth of the
+instructions. Memory latency is 1 to 12 cycles in any order and
+walks take 1 to 30 cycles. ``random_pressure`` adds back-pressure at every port
+and memory latency up to 40 cycles. ``random`` runs on seeds 1 to 40 and
+``random_pressure`` on seeds 41 to 60.
+
+``reset_in_traffic`` resets both blocks and every port model together three
+times in the middle of random traffic, writes the context again and goes on.
+The instructions in flight at a reset are dropped. A dropped store may have
+written any part of its fields, so the model then allows either value for
+those bytes, and it may have set D on its pages. It runs on seeds 61 to 68.
+
+``same_lines`` runs 400 single-register instructions of every form, loads and
+stores alternating at random, on the few lines around a page boundary, with
+duplicate and overlapping indices and strides from -8 to 8, while the data
+cache answers in any order after 1 to 24 cycles. It runs on seeds 71 to 74.
+
+``pte_store_fence`` covers the concurrent case of a vector store to a page
+table. A window page maps the leaf table of a data page, a load caches the
+data page's translation, a unit-stride store through the window rewrites its
+leaf PTE to a new frame, and after the store's completion record a fence
+covers the page (by address, or all entries). The loads and store that follow
+must use the new frame, and the page map that the model uses is rebuilt from
+the rewritten table.
+
+Spike check
+~~~~~~~~~~~
+
+The program in ``dv/tests/cases/lsu_vec.c`` maps a 16-page region under Sv39
+with two holes, a read-only page and a user page, has the PMP deny two ranges
+inside mapped pages to supervisor accesses, fills the region, and runs 100
+vector loads and stores: unit-stride, segment, strided with negative and zero
+strides, ordered and unordered indexed, fault-only-first, whole-register and
+mask forms, masked and with ``vstart``. Of these, 33 end in a page fault, 14
+in an access fault from the PMP, and three fault-only-first loads are trimmed.
+Each instruction is patched into one slot and run in M mode with MPRV set and
+MPP = S, so that its accesses are translated as supervisor accesses. Every element is aligned,
+because Spike traps misaligned elements. ``dv/lsu_sys/spike2case.py`` turns
+Spike's commit log into a case file with the page tables, the initial region,
+each instruction with its operand registers, Spike's destination group, trap
+cause, tval and ``vstart`` or trimmed ``vl``, and the final region. The
+testbench replays the file one instruction at a time and compares with
+Spike's the completion record, the body bytes of segments below the fault, the
+bytes outside the body (except the tail of a mask load, which is agnostic) and
+the final memory, besides the usual checks against the model. Spike gives no cause or
+tval for a trim, so only the outcome and the new ``vl`` are compared then.
+``make -C dv/lsu_sys spike`` builds the program with the RISC-V cross
+compiler, runs Spike and replays the log. The case file is also kept in
+``dv/tests/cases/lsu_vec.lcase``, and the test list replays it without Spike.
+
+Running
+~~~~~~~
+
+``make -C dv/lsu_sys BUILD=<folder> VERILATOR=<simulator command> JOBS=<jobs>
+test`` builds the testbench and runs ``dv/lsu_sys/run_tests.sh``, which prints
+one PASS or FAIL line per test and the target lines, and exits non-zero on a
+failure. A test listed in ``dv/lsu_sys/known_failures.txt`` with its reason
+is reported as a known issue and does not fail the run.
