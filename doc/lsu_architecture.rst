@@ -120,11 +120,15 @@ its valid bit is low from the next cycle.
        so a report is visible in the next cycle
    * - ``stop``
      - killed, or a fault found inside the block (PMP deny, response error,
-       wrapping field). The address generator ends the instruction
+       wrapping field). The address generator ends the instruction. Unlike
+       ``killed``, which is set from the cycle after the kill, ``stop`` also
+       rises in the kill cycle itself, so that a beat chosen in that cycle
+       is dropped or emptied before it is registered
 
 ``first_hold_o`` is high while a killed slot has offered a beat and memory
 issue has not yet passed on its translation record. The address generator
-offers no first beat while it is high.
+reads it in the cycle in which it chooses a beat, and chooses no first beat
+while it is high.
 
 Main path
 ---------
