@@ -302,7 +302,7 @@ Chaco-VTLB connected by the system testbench.
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +1,065.9 ps, no failing path, 420,733 cells with 59,217 registers, 57,988 um2, with the speed goal (see known issues) | `make synth-lsu` |
 | line and branch coverage | 90% | lines 100.0% (460 of 460), branches 99.9% (669 of 670), 6 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
 | formal proofs | at small sizes | the instruction queue proved unbounded by k-induction at depth 4 (one completion record per surviving instruction, the tag free rule, the first-beat hold, the lowest fault kept, a killed head freed within 3 cycles); its cover run reaches all 6 cover points | `make formal` |
-| mutants | 30, at most two waived | 28 killed, 1 proved equivalent with eqy, 1 waived as equivalent (reasons in the table) | `make mutants` |
+| mutants | 30, at most two waived | 25 rows, since 5 of the 30 drawn left the table with their lines (see known issues): 24 killed, 1 waived as equivalent (reason in the table) | `make mutants` |
 | Spike check | none | 1 program, 100 vector instructions of every form, masked and from vstart, 47 traps (33 page faults, 14 PMP access faults) and 3 trims: cause, tval, vstart, registers and memory equal | `make spike` |
 | ordering protocol models | each run under five minutes | 5 runs, no error (12.4 million states and 74 s in the largest); 12 variants, each with one rule removed, fail as expected | `make model` |
 
@@ -362,6 +362,10 @@ block was not placed and routed.
   multi-element stores, fault-only-first trims, response errors, wrapping
   elements, operand data, register writes, segments, coalescing, fences and
   page walks (`model/README.rst`).
+- Five of the block's 30 mutants (m40, m43, m44, m48, m54) left the table
+  because the lines they were drawn on are gone, four of them with the
+  output register that memory issue dropped to shorten its path. The block
+  has 25 mutants until a later draw adds five rows.
 - Only the default configuration of `cvt_lsu_cfg_t` is simulated. The system
   testbench has no scalar core (the block testbench checks the hold rule),
   and its page tables change only while the block is idle. The Spike program
