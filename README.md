@@ -363,9 +363,9 @@ block was not placed and routed.
   elements, operand data, register writes, segments, coalescing, fences and
   page walks (`model/README.rst`).
 - Five of the block's 30 mutants (m40, m43, m44, m48, m54) left the table
-  because the lines they were drawn on are gone, four of them with the
-  output register that memory issue dropped to shorten its path. The block
-  has 25 mutants until a later draw adds five rows.
+  because the memory issue changes that followed the draw rewrote the lines
+  they were drawn on. The block has 25 mutants until a later draw adds five
+  rows.
 - Only the default configuration of `cvt_lsu_cfg_t` is simulated. The system
   testbench has no scalar core (the block testbench checks the hold rule),
   and its page tables change only while the block is idle. The Spike program
