@@ -304,7 +304,7 @@ Chaco-VTLB connected by the system testbench.
 | formal proofs | at small sizes | the instruction queue proved unbounded by k-induction at depth 4 (one completion record per surviving instruction, the tag free rule, the first-beat hold, the lowest fault kept, a killed head freed within 3 cycles); its cover run reaches all 6 cover points | `make formal` |
 | mutants | 30, at most two waived | 25 rows, since 5 of the 30 drawn left the table with their lines (see known issues): 24 killed, 1 waived as equivalent (reason in the table) | `make mutants` |
 | Spike check | none | 1 program, 100 vector instructions of every form, masked and from vstart, 47 traps (33 page faults, 14 PMP access faults) and 3 trims: cause, tval, vstart, registers and memory equal | `make spike` |
-| ordering protocol models | each run under five minutes | 5 runs, no error (12.4 million states and 74 s in the largest); 12 variants, each with one rule removed, fail as expected | `make model` |
+| ordering protocol models | each run under five minutes | 5 runs, no error (12.4 million states in 51 s in the largest, 61 s in the longest); 12 variants, each with one rule removed, fail as expected | `make model` |
 
 The synthesis slack takes ideal clocks and estimates wires from fan-out. The
 block was not placed and routed.
