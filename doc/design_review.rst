@@ -491,3 +491,78 @@ testbenches, and a failing one is listed in the README's known issues.
        resident target.
      - ``l14_element_rate_lmul8``, and the system testbench's strided and
        indexed targets, which pass
+
+Faults of the load-store unit plan met in design
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These faults of the plan were found while the specification and the RTL were
+written, after the review above. Each is fixed in the interface
+specification or the architecture, and covered as shown.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix, or reason for none
+     - test or run
+   * - D1
+     - The plan forms the tval of a strided field as base plus field index
+       times stride, which is wrong for a segment field with NF above 1.
+     - medium
+     - tval is base + i × stride + f × S for field f of segment i, plus the
+       part's offset for a second part.
+     - ``l11_tval_refetch``, ``fault_pmp``
+   * - D2
+     - The plan lets the ordering output drop in the cycle after a store's
+       last write is accepted, but the last write is known only when the
+       store's translation record has arrived.
+     - medium
+     - ``ord_pending_o`` falls once the record is transferred and every
+       write is accepted, in the cycle after the last write at the
+       earliest, and before the completion record is offered.
+     - ``l7_store_then_scalar_load``, ``make model``
+   * - D3
+     - A store that faults early retires while store data rows it no longer
+       needs are still on their way from the operand port. Freed at once,
+       its tag's next instruction takes the stale rows.
+     - high
+     - A retired tag is freed only when no operand request of it is
+       offered or outstanding.
+     - ``l3_tag_reuse_in_flight``, queue proof (``make formal``)
+   * - D4
+     - A commit or kill of an instruction that has retired names a tag that
+       may already belong to a new instruction.
+     - high
+     - The core must not commit or kill a retired instruction. A retired
+       load's register writes are discarded by the core.
+     - top-level assumptions of ``cvt_lsu_top``, ``random_kill``
+   * - D5
+     - The second part of a field split at a line is denied by PMP after its
+       first part, in the line below, has been written.
+     - low
+     - None: the two parts are separate accesses, as for a misaligned store
+       performed in two parts. The specification states that the first part
+       may have been written.
+     - ``fault_pmp`` (first and second parts)
+   * - D6
+     - The address generator registers its beats and saw a kill only in the
+       cycle after it, so a killed instruction could offer a new beat after
+       the kill.
+     - high
+     - The slot's stop state rises in the kill cycle itself.
+     - ``l2_kill_between_beats``, ``random_kill``
+   * - D7
+     - The plan's main path gives memory issue two cycles, but a registered
+       PMP check answered in the next cycle and a registered request need
+       more. With them the load latency and unit-stride load throughput
+       targets were missed.
+     - medium
+     - Memory issue offers its request from the second stage, and the queue
+       offers a completion record in the cycle it becomes ready and frees a
+       retired head in the cycle the record is taken. The latency targets
+       are now met. Aligned unit-stride loads still miss their figure (see
+       the README's known issues).
+     - system testbench targets (``make test``)
