@@ -366,6 +366,11 @@ block was not placed and routed.
   because the memory issue changes that followed the draw rewrote the lines
   they were drawn on. The block has 25 mutants until a later draw adds five
   rows.
+- The last changes to memory issue and the queue (a request offered from the
+  second issue stage, a completion record offered in the cycle it is ready,
+  a retired head freed in the cycle its record is taken) changed the
+  architecture after its review and have had no review of their own against
+  the documents. They are checked by every test and by the queue proof.
 - Only the default configuration of `cvt_lsu_cfg_t` is simulated. The system
   testbench has no scalar core (the block testbench checks the hold rule),
   and its page tables change only while the block is idle. The Spike program
