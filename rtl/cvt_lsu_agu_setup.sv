@@ -82,28 +82,6 @@ module cvt_lsu_agu_setup
     end
   endfunction
 
-  // Division by 3, 5, 6 and 7 as shift-adds of the reciprocals 1366, 820, 683 and
-  // 586 over 4096, which are exact for every field index below 512.
-  function automatic elem_idx_t seg_of_field(elem_idx_t k, logic [2:0] nf);
-    logic [ElemIdxW+RecipW-1:0] wide;
-    logic [ElemIdxW+RecipW-1:0] scaled;
-    wide = (ElemIdxW + RecipW)'(k);
-    case (nf)
-      3'd2:
-      scaled = (wide << 10) + (wide << 8) + (wide << 6) + (wide << 4) + (wide << 2) + (wide << 1);
-      3'd4: scaled = (wide << 9) + (wide << 8) + (wide << 5) + (wide << 4) + (wide << 2);
-      3'd5: scaled = (wide << 9) + (wide << 7) + (wide << 5) + (wide << 3) + (wide << 1) + wide;
-      default: scaled = (wide << 9) + (wide << 6) + (wide << 3) + (wide << 1);
-    endcase
-    case (nf)
-      3'd0: seg_of_field = k;
-      3'd1: seg_of_field = k >> 1;
-      3'd3: seg_of_field = k >> 2;
-      3'd7: seg_of_field = k >> 3;
-      default: seg_of_field = elem_idx_t'(scaled >> RecipShift);
-    endcase
-  endfunction
-
   // The run is at most 512 bytes, so it touches at most two pages and the
   // distance from the base to the end of the first page fits in 13 bits.
   function automatic fields_t page_split(logic start_high, run_t base_low, logic [1:0] eew);
@@ -209,7 +187,7 @@ module cvt_lsu_agu_setup
     // division of the split field off the second stage.
     for (int high = 0; high < 2; high++) begin
       u_split_k[high]   = page_split(1'(high), u_ins.base[RunW-1:0], u_ins.eew);
-      u_split_seg[high] = seg_of_field(elem_idx_t'(u_split_k[high]), u_ins.nf);
+      u_split_seg[high] = field_seg(elem_idx_t'(u_split_k[high]), u_ins.nf);
     end
     setup_d.split_k = u_split_k[u_run_start[RunW-1]];
     setup_d.split_seg = u_split_seg[u_run_start[RunW-1]];

@@ -199,28 +199,27 @@ package cvt_lsu_pkg;
   localparam int unsigned RecipW = 12;
   localparam int unsigned RecipShift = 12;
 
-  function automatic logic [RecipW-1:0] nf_recip(logic [2:0] nf);
-    unique case (nf)
-      3'd0: nf_recip = 12'd4095;
-      3'd1: nf_recip = 12'd2048;
-      3'd2: nf_recip = 12'd1366;
-      3'd3: nf_recip = 12'd1024;
-      3'd4: nf_recip = 12'd820;
-      3'd5: nf_recip = 12'd683;
-      3'd6: nf_recip = 12'd586;
-      default: nf_recip = 12'd512;
-    endcase
-  endfunction
-
-  // segment of a field index, exact for every index below 512
+  // Segment of a field index. Division by 3, 5, 6 and 7 is done as shift-adds of the
+  // reciprocals 1366, 820, 683 and 586 over 4096, which are exact for every field
+  // index below 512, and the powers of two are plain shifts.
   function automatic elem_idx_t field_seg(elem_idx_t k, logic [2:0] nf);
-    logic [ElemIdxW+RecipW-1:0] product;
-    if (nf == 3'd0) begin
-      field_seg = k;
-    end else begin
-      product   = (ElemIdxW + RecipW)'(k) * (ElemIdxW + RecipW)'(nf_recip(nf));
-      field_seg = elem_idx_t'(product >> RecipShift);
-    end
+    logic [ElemIdxW+RecipW-1:0] wide;
+    logic [ElemIdxW+RecipW-1:0] scaled;
+    wide = (ElemIdxW + RecipW)'(k);
+    case (nf)
+      3'd2:
+      scaled = (wide << 10) + (wide << 8) + (wide << 6) + (wide << 4) + (wide << 2) + (wide << 1);
+      3'd4: scaled = (wide << 9) + (wide << 8) + (wide << 5) + (wide << 4) + (wide << 2);
+      3'd5: scaled = (wide << 9) + (wide << 7) + (wide << 5) + (wide << 3) + (wide << 1) + wide;
+      default: scaled = (wide << 9) + (wide << 6) + (wide << 3) + (wide << 1);
+    endcase
+    case (nf)
+      3'd0: field_seg = k;
+      3'd1: field_seg = k >> 1;
+      3'd3: field_seg = k >> 2;
+      3'd7: field_seg = k >> 3;
+      default: field_seg = elem_idx_t'(scaled >> RecipShift);
+    endcase
   endfunction
 
   // address sums in two halves
@@ -230,7 +229,7 @@ package cvt_lsu_pkg;
   // Written as one sum, synthesis ripples it to fit its own layout estimate, which
   // then misses the sign-off clock by a few hundred picoseconds.
   function automatic va_t va_sum(va_t a, va_t b, logic carry);
-    logic [VaHalfW:0]   low;
+    logic [  VaHalfW:0] low;
     logic [VaHalfW-1:0] high;
     logic [VaHalfW-1:0] high_carry;
     low        = {1'b0, a[VaHalfW-1:0]} + {1'b0, b[VaHalfW-1:0]} + (VaHalfW + 1)'(carry);
