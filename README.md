@@ -299,7 +299,7 @@ Chaco-VTLB connected by the system testbench.
 | store latency, idle unit, after commit | at most 16 cycles | 15 cycles | `make test` (`lsu_sys`) |
 | tests | every test passes | the five unit testbenches pass; the block testbench passes 209 of its 213 runs and the system testbench 105 of its 107, and the others are known issues below | `make test` |
 | lint and elaboration | clean | clean | `make lint`, `make elab` |
-| synthesis, slow corner, 3.0 ns | no negative slack | worst slack +1,065.9 ps, no failing path, 420,733 cells with 59,217 registers, 57,988 um2, with the speed goal (see known issues) | `make synth-lsu` |
+| synthesis, slow corner, 3.0 ns | no negative slack | worst slack +941.6 ps, no failing path, 413,321 cells with 59,217 registers, 57,110 um2, with the speed goal (see known issues) | `make synth-lsu` |
 | line and branch coverage | 90% | lines 100.0% (460 of 460), branches 99.9% (669 of 670), 6 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
 | formal proofs | at small sizes | the instruction queue proved unbounded by k-induction at depth 4 (one completion record per surviving instruction, the tag free rule, the first-beat hold, the lowest fault kept, a killed head freed within 3 cycles); its cover run reaches all 6 cover points | `make formal` |
 | mutants | 30, at most two waived | 25 rows, since 5 of the 30 drawn left the table with their lines (see known issues): 24 killed, 1 waived as equivalent (reason in the table) | `make mutants` |
