@@ -300,7 +300,7 @@ Chaco-VTLB connected by the system testbench.
 | tests | every test passes | the five unit testbenches pass; the block testbench passes 209 of its 213 runs and the system testbench 105 of its 107, and the others are known issues below | `make test` |
 | lint and elaboration | clean | clean | `make lint`, `make elab` |
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +941.6 ps, no failing path, 413,321 cells with 59,217 registers, 57,110 um2, with the speed goal (see known issues) | `make synth-lsu` |
-| line and branch coverage | 90% | lines 100.0% (460 of 460), branches 99.9% (669 of 670), 6 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
+| line and branch coverage | 90% | lines 100.0% (450 of 450), branches 99.9% (669 of 670), 6 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
 | formal proofs | at small sizes | the instruction queue proved unbounded by k-induction at depth 4 (one completion record per surviving instruction, the tag free rule, the first-beat hold, the lowest fault kept, a killed head freed within 3 cycles); its cover run reaches all 6 cover points | `make formal` |
 | mutants | 30, at most two waived | 25 rows, since 5 of the 30 drawn left the table with their lines (see known issues): 24 killed, 1 waived as equivalent (reason in the table) | `make mutants` |
 | Spike check | none | 1 program, 100 vector instructions of every form, masked and from vstart, 47 traps (33 page faults, 14 PMP access faults) and 3 trims: cause, tval, vstart, registers and memory equal | `make spike` |
