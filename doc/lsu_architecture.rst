@@ -133,42 +133,95 @@ while it is high.
 Main path
 ---------
 
-.. list-table::
+Every instruction takes the same path. The table follows an unmasked LMUL 8
+load with a line-aligned base through it, with every page resident in the
+translation unit, a memory that answers 6 cycles after it accepts a request,
+and register write and completion ports that are always ready. Cycle 0 is the
+acceptance cycle, and each row gives the cycle in which its step ends.
+
+.. list-table:: Slot lifetime of an aligned LMUL 8 load
    :header-rows: 1
-   :widths: 18 12 70
+   :widths: 18 8 8 66
 
    * - step
      - cycles
+     - ends in
      - action
    * - accept
      - 1
-     - instruction registered in its slot, allocation pulse, mask request
-       (and store data requests of a store)
-   * - address generation
-     - 1 or more
-     - up to eight leaders or fields a beat, beat offered to translation
-   * - translation
-     - about 8
-     - Chaco-VTLB, on a vector TLB hit
-   * - issue
-     - 2
-     - I1: result lanes consumed, request built, PMP check offered. I2: PMP
-       answer, request passed to the store path if allowed and the ordering
-       input is high
-   * - store path
-     - 2
-     - data buffer read for a store, line packed, request offered at the
-       memory port
-   * - memory
-     - any
-     - out-of-order responses
-   * - unpack
-     - 1 or 2
-     - rotator or part placement, data buffer write, outstanding count
-   * - register write
+     - 0
+     - instruction registered in its slot
+   * - allocate
      - 1
-     - a row with nothing outstanding is read from the data buffer and
-       offered at the register write port
+     - 1
+     - allocation pulse, which the address generator, memory issue and the
+       load path see in this cycle
+   * - address generation
+     - 3
+     - 4
+     - setup and sequencer, first beat (the leader of the run) offered and
+       accepted. An unmasked instruction does not wait for its mask
+   * - translation
+     - 6
+     - 10
+     - Chaco-VTLB offers the result group six cycles after the beat is
+       accepted, on a vector TLB hit
+   * - issue I1
+     - 1
+     - 11
+     - the result is taken in cycle 10, and the line walker starts from the
+       leader in the same cycle. The first line request is registered in
+       I1, and its PMP check is offered
+   * - issue I2
+     - 1
+     - 12
+     - PMP answer, and the request is registered in I2 and offered at the
+       memory port in cycle 12 when it is allowed, the ordering input is
+       high and no older request waits in the store path
+   * - remaining lines
+     - 7
+     - 19
+     - one line request a cycle, the last offered in cycle 19
+   * - memory
+     - 6
+     - 25
+     - the last response is offered
+   * - unpack
+     - 1
+     - 26
+     - rotator and data buffer write, outstanding count of the row
+   * - register write
+     - 2
+     - 28
+     - the closed row is read from the data buffer in cycle 27 and its write
+       offered and accepted in cycle 28. Rows are picked oldest
+       instruction first
+   * - completion
+     - 0
+     - 28
+     - record offered in the cycle its last register write is accepted, and
+       taken
+   * - free
+     - 1
+     - 29
+     - the slot is freed in the cycle its record is taken, and its tag is
+       accepted again from the next cycle
+
+The lifetime, from acceptance to the first cycle in which the tag can be
+accepted again, is 29 cycles. Four slots carry 2,048 bytes, so the steady
+rate is limited to 2,048 bytes per lifetime, and issue limits it to one line
+a cycle. The aligned unit-stride target of 56 bytes a cycle needs a lifetime
+of at most 36 cycles in the steady state. Its measured run of 32
+instructions starts four of them together and ends on the last record,
+which costs about three lifetimes of start-up, so the run itself needs a
+lifetime of at most 33 cycles. A change that adds a register on this path
+takes the cycle from another row of this table.
+
+Stores follow the same path to issue, then pass through the store path,
+which reads the store data rows from the data buffer (one cycle) and packs
+the line (one cycle) before it offers the write. A load offered by I2 while
+a request waits in the store path queues behind it, so requests leave in
+program order.
 
 Address generator
 -----------------
@@ -187,8 +240,10 @@ the second page and the start address. An unmasked instruction with
 ``vstart`` 0 starts at its base and needs no search, so an idle address
 generator loads it into the sequencer in its allocation cycle and offers its
 first beat three cycles after the allocation pulse. Any other instruction
-offers it four cycles after the later of the allocation pulse and the
-arrival of its mask. An indexed instruction also waits for its first index
+offers it four cycles after the allocation pulse when it is unmasked, and
+four cycles after the later of the allocation pulse and the arrival of its
+mask when it is masked. An unmasked instruction never waits for anything of
+the mask fetch. An indexed instruction also waits for its first index
 register, and offers a beat no earlier than two cycles after that register
 reaches the head of the FIFO.
 
@@ -238,8 +293,10 @@ Line path
 ``FormUnit`` instructions take the line path. Only leaders were translated,
 so issue keeps the physical page of the latest leader (from ``pa``, or
 ``pa2`` when the leader straddles) and forms the physical address of every
-other byte from its page offset. It walks the run one line a cycle, with the
-byte enables of the active fields below any known fault, and sends one
+other byte from its page offset. The walker starts from a leader in the
+cycle in which the leader's result is offered, so the first line of a page
+is built in that cycle and registered in I1. It walks the run one line a
+cycle, with the byte enables of the active fields below any known fault, and sends one
 ``ReqLine`` request per line of a plain run, or one ``ReqSeg`` request per
 line of a segment run. ``grp_off`` gives the line's virtual address minus
 ``base``, so line byte j is byte ``grp_off`` + j of the group in memory
@@ -314,9 +371,11 @@ PMP check and replay
 
 Issue has two stages. In I1 it builds the request and offers its range
 (first to last enabled byte) on ``pmp_valid_o`` and ``pmp_o``. In I2 it takes
-``pmp_deny_i``. An allowed request passes to the store path once
-``ord_clear_i`` of its slot is high and the store path is ready, and I1
-holds behind it. An offered request stays on the port until it is taken, even
+``pmp_deny_i``. An allowed request leaves I2 once ``ord_clear_i`` of its
+slot is high. A load that finds the store path empty is offered at the
+memory port from I2 in that cycle. Every other request passes to the store
+path, which keeps program order, and I1 holds behind a request that cannot
+leave. An offered request stays on the port until it is taken, even
 when a fault or a kill arrives meanwhile. A denied request of one part is reported on ``iss_fault_*``
 with cause 5 or 7, its field, ``part2`` when the part is not the field's
 first byte, and ``tval_valid`` clear, and the slot stops. A denied request of
@@ -324,7 +383,12 @@ several parts is replayed from I1 one part at a time in field order. The
 parts below the first denied one are sent and the first denied part faults.
 Replay costs a cycle per part and is rare, because PMP regions are normally
 much larger than a line. No request carries a byte of a field at or above
-the lowest known fault.
+the lowest fault known in the cycle before it leaves I2. A fault reported in
+the cycle a load request leaves (a response error or a translation record of
+the same instruction) can therefore be below the request. Such a request is
+sent, and its data is never written to a register, because register writes
+cut their byte enables at the lowest fault, as for any load that runs ahead
+of a fault.
 
 Load identifiers and response credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -344,7 +408,8 @@ the unpack, so loads in flight are limited only by the identifiers.
 Store path
 ----------
 
-Every request passes through the store path in order. A store waits until
+Requests pass through the store path in order, except a load that finds it
+empty, which I2 offers at the memory port directly. A store waits until
 the rows it needs are in ``sd_rows_i``, reads them from the data buffer (one
 synchronous read per bank, data in the next cycle) and packs its bytes into
 the line, with a rotator for ``ReqLine``, eight fields a cycle for
@@ -375,10 +440,15 @@ request.
 
 Row r of slot s is written to the register file once ``rows_closed_i[s][r]``
 is set, no load of the row is outstanding, and the row holds at least one
-body byte of an active segment. The byte enables cover active body bytes
-only, and bytes of fields at or above a known fault may be written or not.
-Each row is written at most once, and nothing new is offered for a killed
-slot. ``ld_idle_o[s]`` is high when no identifier of slot s is outstanding,
+body byte of an active segment. When several rows are ready, the row of the
+oldest instruction is picked first, so the oldest slot completes and frees
+first. The byte enables cover active body bytes of fields below the lowest
+fault known for the slot in the cycle the row is read (field index
+k = i × NF + f, so a segment form is cut by segment in each field's rows).
+A byte of a field at or above the fault keeps its old value in the register
+file, whatever the data buffer row holds there, which may be data of an
+earlier instruction. Each row is written at most once, and nothing new is
+offered for a killed slot. ``ld_idle_o[s]`` is high when no identifier of slot s is outstanding,
 no register write of it is offered and no closed row of it is still to be
 written.
 
@@ -416,7 +486,9 @@ The completion record of slot s is offered once its record has been passed
 (``rec_valid``), its tval is formed, and ``ld_idle_i[s]`` is high for a load
 or ``st_busy_i[s]`` low for a store. It is offered in the cycle these
 conditions hold, from the oldest such slot, and is held in a register while
-the core does not take it. Records of different slots may be offered in any
+the core does not take it. When the last register write of a load is the
+only condition left, the record is offered in the cycle that write is
+accepted, so ``cpl_valid_o`` depends on ``rfwr_ready_i`` in that cycle. Records of different slots may be offered in any
 order.
 
 ``ord_pending_o[s]`` is ``valid & store & !(rec passed & !st_busy_i[s])``.
@@ -592,7 +664,9 @@ Budgets
    * - target
      - how the design meets it
    * - unit-stride, aligned
-     - one line request a cycle from issue, 256 requests for 16 KiB
+     - one line request a cycle from issue, 256 requests for 16 KiB, and a
+       slot lifetime of 29 cycles against the 33 that the measured run
+       allows (Main path)
    * - unit-stride, misaligned
      - nine requests per 512 bytes, 288 for 16 KiB, at most 56.9 bytes a
        cycle in steady state and about 53 with start-up, against 50

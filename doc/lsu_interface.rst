@@ -602,7 +602,8 @@ configuration, and an allowed range must have every sub-range allowed, as
 the PMP rules of the RISC-V privileged specification give. The core keeps
 the PMP configuration unchanged while an instruction is in flight.
 ``pmp_deny_i`` should come from a register, because the block uses it early
-in the cycle. A field part is therefore performed exactly when its own range
+in the cycle: a load request can be offered at the memory port in the cycle
+in which its answer arrives. A field part is therefore performed exactly when its own range
 is allowed and no lower fault stops it.
 
 Ordering
@@ -763,12 +764,13 @@ Completion
 
 Every instruction that is not killed gets exactly one completion record.
 Records are sent in any order. The record of an instruction is offered only
-in a cycle after all of these have happened:
-
-#. its translation record has been transferred at the fault port,
-#. the response of every load request it sent has been transferred,
-#. every register write it made has been transferred,
-#. for a store, every memory write it made has been accepted.
+in a cycle after its translation record has been transferred at the fault
+port, after the response of every load request it sent has been
+transferred, and, for a store, after every memory write it made has been
+accepted. It may be offered in the cycle in which its last register write
+is transferred, but not before, so ``cpl_valid_o`` can depend on
+``rfwr_ready_i`` in the same cycle. ``rfwr_ready_i`` must not depend on
+``cpl_valid_o``.
 
 No beat, memory request or register write of the instruction is offered
 after its completion record has been offered. A trap is therefore never
@@ -868,10 +870,19 @@ vector specification, section Vector Load/Store Segment Instructions, allows
 a subset of the faulting segment to be performed, and this block performs
 exactly the fields below k.
 
-A load may write body bytes of fields at or above k with any value, as the
-vector specification allows past a trap and past a trim, but never after its
-completion record. The register writes of an instruction that ends with
-outcome Flush, or is killed, carry unspecified data on their enabled bytes.
+A register write carries, in every enabled byte, the value that the
+instruction loaded for that byte's own field. A load keeps every body byte
+of the fields at or above k unchanged, with one exception that the vector
+specification allows past a trap and past a trim: a row written before the
+fault became known may hold, in bytes of fields at or above k, the value at
+each such field's own address. This happens only when the fault is a load
+response error whose response came back after the row's own responses. A
+byte of field k itself, and of any field whose access was not performed, is
+never enabled. The same holds for every outcome, and for the writes that a
+killed load made before its kill.
+
+A load request of fields above a fault that is reported in the same cycle
+may still be sent. Its data is never written to a register.
 
 D is exact with one stated exception. Translation may set D for a page that
 a store field at or above a PMP-denied field would have written, because the
@@ -905,9 +916,11 @@ Register writes
      - byte enables
 
 A load writes each row of its destination group at most once, and only a
-row that holds a body byte. The byte enables cover body bytes only, so
-masked-off, tail and prestart bytes are never written (undisturbed), which
-both the undisturbed and the agnostic policies allow. A row that holds a
+row that holds a body byte. The byte enables cover body bytes of fields
+below the lowest fault known when the write is offered, so masked-off, tail
+and prestart bytes are never written (undisturbed), which both the
+undisturbed and the agnostic policies allow, and bytes at or above a fault
+keep their value (see Effect on memory and registers). A row that holds a
 body byte of a field below the reported fault, or of any field when the
 instruction completes, is written exactly once. A row whose body bytes all
 belong to fields at or above the reported fault may be written or not, and
