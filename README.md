@@ -200,15 +200,6 @@ timing analysis alone. No power analysis was made.
   after a fence that follows a software change of its PTE. The store may then
   fault under the new PTE and leave D set in the old one
   (`doc/interface.rst`, Protocol model results).
-- The load-store unit's cover point `operand_backpressure` is never reached.
-  The operand fetch unit raises `opdata_ready_o` in the first cycle after
-  reset and holds it, and the operand port model answers three or more cycles
-  after a request, so no test can hold operand data.
-- One branch of the load-store unit is reached by no test: the tval refetch
-  of an index given up in `cvt_lsu_queue_tval` when its slot is killed while
-  the refetch waits for its answer and the operand fetch unit has dropped it.
-  A kill of an indexed access during its refetch, as in
-  `l11_tval_refetch`, should reach it.
 
 # Vector load-store unit
 
@@ -332,6 +323,10 @@ block was not placed and routed.
   `cvt_lsu_queue_tval` when its slot is killed while the refetch waits and
   operand fetch has dropped it. A kill of an indexed access during its
   refetch should reach it.
+- The cover point `operand_backpressure` is never reached. The operand
+  fetch unit raises `opdata_ready_o` in the first cycle after reset and
+  holds it, and the operand port model answers three or more cycles after a
+  request, so no test can hold operand data.
 - Synthesis closes the clock only with the speed goal that `make synth-lsu`
   uses (about 6% more area). At the default goal the worst slack was -205.7
   ps against the fan-out report, on whichever carry chains the mapper chose
