@@ -148,7 +148,7 @@ acceptance cycle, and each row gives the cycle in which its step ends.
      - ends in
      - action
    * - accept
-     - 1
+     - 0
      - 0
      - instruction registered in its slot
    * - allocate
@@ -208,14 +208,16 @@ acceptance cycle, and each row gives the cycle in which its step ends.
        accepted again from the next cycle
 
 The lifetime, from acceptance to the first cycle in which the tag can be
-accepted again, is 29 cycles. Four slots carry 2,048 bytes, so the steady
-rate is limited to 2,048 bytes per lifetime, and issue limits it to one line
-a cycle. The aligned unit-stride target of 56 bytes a cycle needs a lifetime
-of at most 36 cycles in the steady state. Its measured run of 32
-instructions starts four of them together and ends on the last record,
-which costs about three lifetimes of start-up, so the run itself needs a
-lifetime of at most 33 cycles. A change that adds a register on this path
-takes the cycle from another row of this table.
+accepted again, is 29 cycles, the sum of the second column. Four slots
+carry 2,048 bytes, so the steady rate is at most 2,048 bytes per lifetime,
+and issue adds a limit of one line a cycle, 8 cycles an instruction. The
+aligned unit-stride target of 56 bytes a cycle needs a lifetime L of at most
+36 cycles in the steady state. Its measured run of 32 instructions, from the
+first acceptance to the last completion record, starts four instructions
+together, and their bursts of eight lines follow each other at issue. The
+run takes about 8L + 24 cycles, which must be at most 292, so L must be at
+most 33. A change that adds a register on this path takes the cycle from
+another row of this table.
 
 Stores follow the same path to issue, then pass through the store path,
 which reads the store data rows from the data buffer (one cycle) and packs
@@ -449,8 +451,8 @@ A byte of a field at or above the fault keeps its old value in the register
 file, whatever the data buffer row holds there, which may be data of an
 earlier instruction. Each row is written at most once, and nothing new is
 offered for a killed slot. ``ld_idle_o[s]`` is high when no identifier of slot s is outstanding,
-no register write of it is offered and no closed row of it is still to be
-written.
+no register write of it is offered and, unless the slot is killed, no
+closed row of it is still to be written.
 
 Operand fetch
 -------------
@@ -679,9 +681,9 @@ Budgets
      - up to eight fields a request, four index registers fetched ahead
        against the three-cycle operand latency
    * - load latency
-     - accept, address generation, translation, issue and store path take
-       about 14 cycles before memory, unpack and write 3 after it, against
-       20
+     - acceptance to the first request offered takes 12 cycles (Main path),
+       and unpack, buffer read and write 3 after the response, so the first
+       write comes 21 cycles after acceptance against 26
    * - store latency
      - address generation, translation, issue and store path take about 13
        cycles after commit, against 16

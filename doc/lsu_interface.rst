@@ -518,7 +518,9 @@ Memory port
      - access error, with ``data`` ignored
 
 Every request has at least one byte enabled, and every enabled byte belongs
-to an active field below every fault known when it is sent. A load
+to an active field below every fault of the instruction that was reported
+before the cycle in which the request is offered. Only a load response error
+can be reported in that same cycle below a request that is then sent. A load
 identifier is used by one outstanding load at a time and is reused only
 after its response is transferred, so at most ``Cfg.load_ids`` loads are
 outstanding. A response whose identifier has no load outstanding is a
@@ -601,7 +603,7 @@ The answer must depend only on the range, the access type and the PMP
 configuration, and an allowed range must have every sub-range allowed, as
 the PMP rules of the RISC-V privileged specification give. The core keeps
 the PMP configuration unchanged while an instruction is in flight.
-``pmp_deny_i`` should come from a register, because the block uses it early
+``pmp_deny_i`` must come from a register, because the block uses it early
 in the cycle: a load request can be offered at the memory port in the cycle
 in which its answer arrives. A field part is therefore performed exactly when its own range
 is allowed and no lower fault stops it.
@@ -824,9 +826,9 @@ fetched again on the indexed forms.
 
 A wrapping field is not sent to translation, and neither is any later field.
 After any fault found inside the block (wrapping field, PMP deny, response
-error) at field k, the instruction sends no request with a byte of field k
-or above and ends with an empty last beat if its last beat has not been
-sent.
+error) at field k, the instruction offers no new request with a byte of
+field k or above from the cycle after the fault is reported, and ends with
+an empty last beat if its last beat has not been sent.
 
 Merging
 ~~~~~~~
@@ -873,16 +875,17 @@ exactly the fields below k.
 A register write carries, in every enabled byte, the value that the
 instruction loaded for that byte's own field. A load keeps every body byte
 of the fields at or above k unchanged, with one exception that the vector
-specification allows past a trap and past a trim: a row written before the
-fault became known may hold, in bytes of fields at or above k, the value at
-each such field's own address. This happens only when the fault is a load
-response error whose response came back after the row's own responses. A
+specification allows past a trap and past a trim. When the fault is a load
+response error, a row whose own load responses had all been transferred
+before the response with the error may hold, in bytes of fields at or above
+k, the value at each such field's own address. A
 byte of field k itself, and of any field whose access was not performed, is
 never enabled. The same holds for every outcome, and for the writes that a
 killed load made before its kill.
 
-A load request of fields above a fault that is reported in the same cycle
-may still be sent. Its data is never written to a register.
+A load request with bytes above a response error that is reported in the
+cycle the request is offered may still be sent. Its data is never written to
+a register.
 
 D is exact with one stated exception. Translation may set D for a page that
 a store field at or above a PMP-denied field would have written, because the
@@ -950,7 +953,11 @@ held it:
 #. no operand request of it is offered and no operand data of it is
    outstanding,
 #. no beat, memory request, register write or completion record of it is
-   offered.
+   offered, other than a completion record and a last register write that
+   are transferred in the cycle of the free.
+
+The tag can be given to a new instruction from the cycle after it becomes
+free.
 
 A stale transfer therefore never lands in a new instruction's rows, mask or
 record, and the translation unit's tag rule (Chaco-VTLB interface
