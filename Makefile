@@ -322,7 +322,7 @@ include dv/spike/spike.mk
 clean:
 	rm -rf $(BUILD_DIR)
 
-# spike check of the load-store unit: its program's log replayed through the system testbench
+# spike check of the load-store unit: its programs' logs replayed through the system testbench
 .PHONY: spike-lsu
 spike: spike-lsu
 
@@ -332,4 +332,4 @@ spike-lsu:
 	  BUILD=$(abspath $(SPIKE_OUT))/lsu_sys JOBS=$(TEST_JOBS) SPIKE=$(abspath $(SPIKE)) \
 	  > $(SPIKE_OUT)/lsu_sys/spike.log 2>&1 \
 	  || { tail -n 40 $(SPIKE_OUT)/lsu_sys/spike.log; echo "spike-lsu failed"; exit 1; }
-	@tail -n 2 $(SPIKE_OUT)/lsu_sys/spike.log
+	@grep -E '^(replay |spike lsu: )' $(SPIKE_OUT)/lsu_sys/spike.log

@@ -19,6 +19,8 @@ struct Case {
   lsum::Instr in;
   lsum::Operands ops;
   unsigned kind = 0;  // plain, whole-register or mask
+  cvtm::Priv priv = cvtm::Priv::S;
+  bool sum = false;
   bool trapped = false;
   unsigned cause = 0, vstart = 0, vl = 0;
   uint64_t tval = 0;
@@ -91,7 +93,8 @@ bool replay_file(const std::string &path) {
   cvtm::Context ctx;
   Case c;
   bool started = false;
-  unsigned number = 0, line_number = 0, compared_bytes = 0;
+  unsigned number = 0, line_number = 0, compared_bytes = 0, traps = 0, trims = 0;
+  std::set<uint64_t> table_frames;
   std::vector<std::pair<uint64_t, std::array<uint8_t, 64>>> finals;
   std::string line;
   while (std::getline(file, line)) {
@@ -104,7 +107,6 @@ bool replay_file(const std::string &path) {
       std::string mode, word;
       words >> mode >> word >> ctx.asid >> word >> std::hex >> ctx.root;
       ctx.mode = cvtm::Mode::Sv39;
-      ctx.priv = cvtm::Priv::S;
       ok = mode == "sv39" && !words.fail();
     } else if (key == "region") {
       uint64_t va = 0;
@@ -120,6 +122,10 @@ bool replay_file(const std::string &path) {
     } else if (key == "pte") {
       uint64_t addr = 0, value = 0;
       words >> std::hex >> addr >> value;
+
+      // the file lists only nonzero entries, so each table is cleared before its first one
+      if (table_frames.insert(addr >> 12).second)
+        for (uint64_t at = addr & ~0xfffull; at < (addr | 0xfff); at += 8) s.tables.write(at, 0);
       s.tables.write(addr, value);
       ok = !words.fail();
     } else if (key == "data" || key == "final") {
@@ -142,6 +148,7 @@ bool replay_file(const std::string &path) {
       std::string name;
       uint64_t value;
       while (words >> name >> std::hex >> value) f[name] = value;
+      size_t given = f.size();
       c.kind = unsigned(f["kind"]);
       c.in.form = lsum::Form(f["form"]);
       c.in.store = f["store"];
@@ -156,7 +163,9 @@ bool replay_file(const std::string &path) {
       c.in.vstart = unsigned(f["vstart"]);
       c.in.base = f["base"];
       c.in.stride = f["stride"];
-      ok = f.size() == 14;
+      c.priv = f["priv"] ? cvtm::Priv::S : cvtm::Priv::U;
+      c.sum = f["sum"];
+      ok = given == 16 && f.size() == 16 && f["priv"] <= 1;
     } else if (key == "mask") {
       std::string text;
       words >> text;
@@ -170,9 +179,15 @@ bool replay_file(const std::string &path) {
       if (ok && key == "result" && ++c.rows == 8) {
         if (!started) {
           s.reset();
+          started = true;
+        }
+
+        // a change of privilege or SUM is a context write between instructions
+        if (ctx.priv != c.priv || ctx.sum != c.sum) {
+          ctx.priv = c.priv;
+          ctx.sum = c.sum;
           s.context(ctx);
           s.refresh_env();
-          started = true;
         }
         c.ops.old = c.ops.data;
         Insn *x = s.issue(c.in, c.ops);
@@ -184,7 +199,9 @@ bool replay_file(const std::string &path) {
       words >> word >> c.trapped >> word >> c.cause >> word >> std::hex >> c.tval >> std::dec >> word >> c.vstart >>
           word >> c.vl;
       ok = !words.fail();
-    } else if (!key.empty()) {
+      if (c.trapped) ++traps;
+      if (!c.trapped && c.in.fof && c.vl < c.in.evl) ++trims;
+    } else if (!key.empty() && key[0] != '#') {
       ok = false;
     }
     if (!ok) {
@@ -204,7 +221,8 @@ bool replay_file(const std::string &path) {
     }
   }
   if (!number || finals.empty()) s.fail(path + ": no instruction or no final memory");
-  std::printf("replay: %u instructions and %u memory bytes compared with the simulator\n", number, compared_bytes);
+  std::printf("replay: %u instructions, %u traps, %u trims and %u memory bytes compared with the simulator\n", number,
+              traps, trims, compared_bytes);
   return s.finish();
 }
 

@@ -29,12 +29,18 @@ _start:
 
   .section .text, "ax", @progbits
 
-# run_probe(ops, base, stride, vtype, vl, vstart, word): the instruction word is
-# patched into probe_slot and runs in M mode with MPRV set and MPP = S, so its
-# accesses are translated as supervisor accesses while the code stays unmapped
+# run_probe(ops, base, stride, vtype, vl, vstart, word, mode): the instruction word is
+# patched into a slot and run there. A supervisor probe runs in M mode with MPRV set and
+# MPP = S (SUM as the mode says), so its accesses are translated as supervisor accesses
+# while the code stays unmapped. A user probe drops to U mode at user_slot, whose page
+# the program maps for U, and its ecall returns to probe_return.
   .globl run_probe
 run_probe:
   la t0, probe_slot
+  li t2, 2
+  bne a7, t2, 1f
+  la t0, user_slot
+1:
   sw a6, 0(t0)
   fence.i
   vsetvli t1, zero, e8, m1, tu, mu
@@ -46,9 +52,14 @@ run_probe:
   vsetvl t1, a4, a3
   mv a0, a1
   mv a1, a2
-  li t0, 3 << 11
+  li t0, (3 << 11) | (1 << 18)
   csrc mstatus, t0
+  beq a7, t2, enter_user
   li t0, (1 << 11) | (1 << 17)
+  beqz a7, 2f
+  li t1, 1 << 18
+  or t0, t0, t1
+2:
   csrs mstatus, t0
   csrw vstart, a5
   .balign 4
@@ -57,8 +68,21 @@ probe_slot:
   .word 0x00000013
   li t0, 1 << 17
   csrc mstatus, t0
+probe_return:
   csrr a0, vl
   ret
+
+enter_user:
+  la t0, user_slot
+  csrw mepc, t0
+  csrw vstart, a5
+  mret
+
+  .balign 8
+  .globl user_slot
+user_slot:
+  .word 0x00000013
+  ecall
 
 # dump_group(out): the data group v8 to v15 as it stands
   .globl dump_group
@@ -70,8 +94,12 @@ dump_group:
   .align 2
   .globl trap_entry
 trap_entry:
-  csrr t0, vstart
+  # the ecall after user_slot
   csrr t1, mcause
+  li t0, 8
+  beq t1, t0, probe_return
+
+  csrr t0, vstart
   csrr t2, mtval
   la t3, trap_record
   sd t0, 0(t3)

@@ -1,101 +1,22 @@
-#include <stdint.h>
-
-#define PTE_V (1ull << 0)
-#define PTE_R (1ull << 1)
-#define PTE_W (1ull << 2)
-#define PTE_U (1ull << 4)
-#define PTE_A (1ull << 6)
-#define PTE_D (1ull << 7)
-#define PTE_RW (PTE_V | PTE_R | PTE_W | PTE_A | PTE_D)
-#define PTE_RO (PTE_V | PTE_R | PTE_A)
+#include "lsu_probe.h"
 
 #define REGION_VA 0x40000000ull
 #define REGION_PAGES 16
 #define ASID 5
 
-enum { UNIT = 0, STRIDED = 1, IDX_UNORD = 2, IDX_ORD = 3 };
-enum { PLAIN = 0, WHOLE = 1, MASK = 2 };
-
-extern uint64_t pt_pool[];
-extern uint64_t pt_pool_end[];
-extern uint8_t scratch[];
-extern volatile uint64_t trap_record[4];
-
-uint64_t run_probe(const void *ops, uint64_t base, uint64_t stride, uint64_t vtype, uint64_t vl, uint64_t vstart,
-                   uint64_t word);
-void dump_group(void *out);
-
-// the record that the log reader takes each case from
-typedef struct {
-  uint64_t seq;
-  uint64_t satp;
-  uint64_t region_va;
-  uint64_t region_pages;
-  uint64_t deny[2][2];
-  uint64_t kind, form, store, fof, nf, eew, idx_eew, emul, idx_emul, masked, evl, vstart, base, stride;
-  uint64_t trapped, cause, tval, trap_vstart, vl;
-} probe_t;
-
-typedef struct {
-  uint8_t mask[64];
-  uint8_t index[512];
-  uint8_t data[512];
-} ops_t;
-
-__attribute__((section(".probe"))) volatile probe_t probe;
-__attribute__((section(".probe"))) volatile ops_t ops;
-__attribute__((section(".probe"))) volatile uint8_t result[512];
-
-static uint64_t *pt_next;
-static uint64_t *root;
-static uint64_t seed = 0x2545f4914f6cdd1dull;
-
-__attribute__((noinline)) void probe_done(void) { __asm__ volatile("" ::: "memory"); }
-__attribute__((noinline)) void dump_done(void) { __asm__ volatile("" ::: "memory"); }
-
-static uint64_t rnd(void) {
-  seed ^= seed << 13;
-  seed ^= seed >> 7;
-  seed ^= seed << 17;
-  return seed;
-}
-
-static uint64_t *pt_alloc(void) {
-  uint64_t *page = pt_next;
-  if (page + 512 > pt_pool_end) {
-    for (;;) {
-    }
-  }
-  pt_next += 512;
-  for (int i = 0; i < 512; i++) ((volatile uint64_t *)page)[i] = 0;
-  return page;
-}
-
-static void map(uint64_t va, uint64_t pa, uint64_t flags) {
-  uint64_t *table = root;
-  for (int level = 2; level > 0; level--) {
-    volatile uint64_t *entry = &table[(va >> (12 + 9 * level)) & 511];
-    if (!(*entry & PTE_V)) *entry = (((uint64_t)(uintptr_t)pt_alloc() >> 12) << 10) | PTE_V;
-    table = (uint64_t *)(uintptr_t)((*entry >> 10) << 12);
-  }
-  table[(va >> 12) & 511] = ((pa >> 12) << 10) | flags;
-}
-
 // the region's pages in a shuffled order, with two holes, a read-only page and a user page
 static void build_space(void) {
   static const uint8_t frame[REGION_PAGES] = {7, 3, 12, 0, 9, 15, 1, 10, 4, 13, 6, 2, 14, 8, 11, 5};
-  pt_next = pt_pool;
-  root = pt_alloc();
+  uint64_t *root = pt_alloc();
   for (uint64_t i = 0; i < REGION_PAGES; i++) {
     uint64_t flags = i == 9 ? PTE_RO : i == 12 ? PTE_RW | PTE_U : PTE_RW;
     if (i == 5 || i == 14) continue;
-    map(REGION_VA + 4096 * i, (uint64_t)(uintptr_t)scratch + 4096ull * frame[i], flags);
+    map(root, REGION_VA + 4096 * i, (uint64_t)(uintptr_t)scratch + 4096ull * frame[i], flags, 0);
   }
-  uint64_t satp = (8ull << 60) | ((uint64_t)ASID << 44) | ((uint64_t)(uintptr_t)root >> 12);
-  __asm__ volatile("csrw satp, %0\n\tsfence.vma" ::"r"(satp));
-  probe.satp = satp;
-  probe.region_va = REGION_VA;
-  probe.region_pages = REGION_PAGES;
+  enable_sv39(root, ASID);
+  add_region(REGION_VA, REGION_PAGES);
+  add_window((uint64_t)(uintptr_t)scratch, 4096 * REGION_PAGES);
+  layout.dump = (uint64_t)(uintptr_t)scratch + 4096 * REGION_PAGES;
 }
 
 // two ranges that the PMP denies to supervisor accesses, inside mapped pages
@@ -107,83 +28,15 @@ static void deny_ranges(void) {
   __asm__ volatile("csrw pmpaddr1, %0" ::"r"((second | 0x1f) >> 2));
   __asm__ volatile("csrw pmpaddr2, %0" ::"r"(-1ll));
   __asm__ volatile("csrw pmpcfg0, %0\n\tsfence.vma" ::"r"(cfg));
-  probe.deny[0][0] = first;
-  probe.deny[0][1] = 256;
-  probe.deny[1][0] = second;
-  probe.deny[1][1] = 64;
+  add_deny(first, 256);
+  add_deny(second, 64);
 }
 
-static void fill_region(void) {
-  volatile uint64_t *words = (volatile uint64_t *)scratch;
-  for (unsigned i = 0; i < REGION_PAGES * 512; i++) words[i] = rnd();
-}
-
-static uint32_t width_code(unsigned eew) { return eew == 0 ? 0 : eew + 4; }
-
-static void run(unsigned form, unsigned kind, unsigned store, unsigned fof, unsigned nf, unsigned sew, unsigned lmul,
-                unsigned idx_eew, unsigned masked, unsigned vl, unsigned vstart, uint64_t base, uint64_t stride) {
-  unsigned indexed = form == IDX_UNORD || form == IDX_ORD;
-  unsigned eew = sew, emul = lmul, evl = vl, idx_emul = 0, regs = 1u << lmul;
-  int iemul = (int)idx_eew - (int)sew + (int)lmul;
-  if (indexed) idx_emul = iemul < 0 ? 0 : (unsigned)iemul;
-  if (kind == WHOLE) {
-    if (store) eew = 0;
-    nf = 1;
-    masked = 0;
-    evl = (64u << lmul) >> eew;
-  } else if (kind == MASK) {
-    eew = 0;
-    emul = 0;
-    nf = 1;
-    masked = 0;
-    evl = (vl + 7) / 8;
-  }
-
-  uint32_t mop = form == UNIT ? 0 : form == STRIDED ? 2 : form == IDX_UNORD ? 1 : 3;
-  uint32_t field = form == STRIDED ? 11 : indexed ? 16 : kind == WHOLE ? 8 : kind == MASK ? 11 : fof ? 16 : 0;
-  uint32_t width = indexed ? width_code(idx_eew) : width_code(eew);
-  uint32_t fields = kind == WHOLE ? regs - 1 : nf - 1;
-  uint32_t word = (fields << 29) | (mop << 26) | ((masked ? 0u : 1u) << 25) | (field << 20) | (10u << 15) |
-                  (width << 12) | (8u << 7) | (store ? 0x27u : 0x07u);
-  uint64_t vtype = kind == PLAIN ? ((uint64_t)sew << 3) | lmul : kind == MASK ? 3 : 0;
-
-  for (unsigned i = 0; i < 64; i++) ops.mask[i] = (uint8_t)rnd();
-  for (unsigned i = 0; i < 512; i++) ops.data[i] = (uint8_t)rnd();
-  if (indexed) {
-    unsigned si = 1u << idx_eew, s = 1u << sew;
-    for (unsigned i = 0; i < 512 / si; i++) {
-      uint64_t v = (rnd() % 0x3000) & ~(uint64_t)(s - 1);
-      if (si == 1) v = (rnd() % 256) & ~(uint64_t)(s - 1);
-      for (unsigned b = 0; b < si; b++) ops.index[i * si + b] = (uint8_t)(v >> (8 * b));
-    }
-  }
-
-  probe.kind = kind;
-  probe.form = form;
-  probe.store = store;
-  probe.fof = fof;
-  probe.nf = nf;
-  probe.eew = eew;
-  probe.idx_eew = idx_eew;
-  probe.emul = kind == WHOLE ? lmul : emul;
-  probe.idx_emul = idx_emul;
-  probe.masked = masked;
-  probe.evl = evl;
-  probe.vstart = vstart;
-  probe.base = base;
-  probe.stride = stride;
-  trap_record[3] = 0;
-
-  uint64_t out_vl = run_probe((const void *)&ops, base, stride, vtype, kind == WHOLE ? 8 : vl, vstart, word);
-
-  probe.trapped = trap_record[3];
-  probe.cause = trap_record[1];
-  probe.tval = trap_record[2];
-  probe.trap_vstart = trap_record[0];
-  probe.vl = out_vl;
-  dump_group((void *)result);
-  probe.seq++;
-  probe_done();
+static uint64_t region_index(uint64_t base, unsigned index_bytes, unsigned element_bytes) {
+  (void)base;
+  uint64_t v = (rnd() % 0x3000) & ~(uint64_t)(element_bytes - 1);
+  if (index_bytes == 1) v = (rnd() % 256) & ~(uint64_t)(element_bytes - 1);
+  return v;
 }
 
 static uint64_t at(unsigned page, unsigned offset) { return REGION_VA + 4096ull * page + offset; }
@@ -217,9 +70,10 @@ static void random_cases(unsigned count) {
 }
 
 int main(void) {
+  index_pick = region_index;
   build_space();
   deny_ranges();
-  fill_region();
+  fill_windows();
 
   // unit-stride, plain and segment, masked and with vstart
   run(UNIT, PLAIN, 0, 0, 1, 0, 0, 0, 0, 64, 0, at(0, 0x40), 0);
@@ -277,10 +131,6 @@ int main(void) {
 
   random_cases(60);
 
-  // the region as the probes left it
-  volatile uint64_t *words = (volatile uint64_t *)scratch;
-  volatile uint64_t *copy = (volatile uint64_t *)(scratch + 4096 * REGION_PAGES);
-  for (unsigned i = 0; i < REGION_PAGES * 512; i++) copy[i] = words[i];
-  dump_done();
+  dump_windows();
   return 0;
 }
