@@ -33,7 +33,7 @@ SPIKE ?= $(ROOT)/build/spike/sim/riscv/data/bin/spike
 SPIKE_ISA := rv64gcv_zvl512b
 SPIKE_MEMORY := 0x80000000:0x20000000
 SPIKE_OUT ?= $(BUILD)/spike
-SPIKE_PROGRAMS := lsu_vec
+SPIKE_PROGRAMS := lsu_vec lsu_priv
 CASES := $(ROOT)/dv/tests/cases
 PROBE_SOURCES := $(CASES)/lsu_crt.S $(CASES)/lsu_probe.c
 RISCV_CC ?= riscv64-unknown-elf-gcc
