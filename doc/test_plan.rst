@@ -991,6 +991,13 @@ the rewritten table.
 Spike check
 ~~~~~~~~~~~
 
+Two bare-metal programs are run in Spike and replayed through the testbench.
+Both use the probe code of ``dv/tests/cases/lsu_probe.c`` and ``lsu_crt.S``,
+which patches each vector instruction into a slot, loads its mask, index and
+source registers from memory and runs it. Every element is aligned, because
+Spike traps misaligned elements, and every leaf PTE has A and D set, because
+the Spike build has no Svadu.
+
 The program in ``dv/tests/cases/lsu_vec.c`` maps a 16-page region under Sv39
 with two holes, a read-only page and a user page, has the PMP deny two ranges
 inside mapped pages to supervisor accesses, fills the region, and runs 100
@@ -998,20 +1005,90 @@ vector loads and stores: unit-stride, segment, strided with negative and zero
 strides, ordered and unordered indexed, fault-only-first, whole-register and
 mask forms, masked and with ``vstart``. Of these, 33 end in a page fault, 14
 in an access fault from the PMP, and three fault-only-first loads are trimmed.
-Each instruction is patched into one slot and run in M mode with MPRV set and
-MPP = S, so that its accesses are translated as supervisor accesses. Every element is aligned,
-because Spike traps misaligned elements. ``dv/lsu_sys/spike2case.py`` turns
-Spike's commit log into a case file with the page tables, the initial region,
-each instruction with its operand registers, Spike's destination group, trap
-cause, tval and ``vstart`` or trimmed ``vl``, and the final region. The
-testbench replays the file one instruction at a time and compares with
-Spike's the completion record, the body bytes of segments below the fault, the
-bytes outside the body (except the tail of a mask load, which is agnostic) and
-the final memory, besides the usual checks against the model. Spike gives no cause or
-tval for a trim, so only the outcome and the new ``vl`` are compared then.
-``make -C dv/lsu_sys spike`` builds the program with the RISC-V cross
-compiler, runs Spike and replays the log. The case file is also kept in
-``dv/tests/cases/lsu_vec.lcase``, and the test list replays it without Spike.
+Each instruction is run in M mode with MPRV set, MPP = S and SUM clear, so
+that its accesses are translated as supervisor accesses.
+
+The program in ``dv/tests/cases/lsu_priv.c`` covers superpages and the
+privilege rules. Under Sv39 it maps eight 4 KiB pages, a supervisor 2 MiB page
+(a leaf at level 1) directly above them, a user 2 MiB page directly above that,
+and leaves the next 2 MiB unmapped. The 4 KiB pages are supervisor and user,
+writable and read-only, with one hole. Each of its 118 instructions runs as a
+supervisor access with SUM clear, as one with SUM set, or in U mode. A U-mode
+instruction runs in U mode itself, from a code page mapped for user execution,
+and returns to M mode through an ecall. The directed instructions cover:
+
+- every form on the supervisor 2 MiB page, including a segment load that
+  crosses a 4 KiB boundary inside it,
+- accesses from the supervisor 2 MiB page into the user one, which page-fault
+  at the 2 MiB boundary with SUM clear (a load, a store and a segment that
+  straddles the boundary) and complete with SUM set,
+- accesses from the user 2 MiB page into the unmapped page, which page-fault
+  at the boundary in U mode and with SUM set, among them a store, a masked
+  load and a mask load,
+- fault-only-first loads trimmed at both 2 MiB boundaries (one on a straddling
+  segment) and trapped on their first element,
+- strides of 1 MiB that step through both superpages into the unmapped page,
+  and indices spread over every mapped range,
+- user 4 KiB pages loaded and stored in U mode and from S mode with SUM set
+  and clear, a U-mode access that runs from a user 4 KiB page into the
+  supervisor 2 MiB page, and a store to a read-only user page.
+
+60 random instructions follow, each with a random privilege and SUM, within
+windows of the mapped pages that the program fills (72 KiB in all). Of the 118
+instructions, 51 are supervisor accesses with SUM clear, 26 with SUM set and
+41 run in U mode. 57 end in a page fault and three fault-only-first loads are
+trimmed.
+
+``dv/lsu_sys/spike2case.py`` turns Spike's commit log into a case file with
+the page tables, the initial memory windows, each instruction with its
+privilege, SUM and operand registers, Spike's destination group, trap cause,
+tval and ``vstart`` or trimmed ``vl``, and the final memory windows. The
+testbench replays the file one instruction at a time. Before an instruction
+whose privilege or SUM differs from that of the one before, it writes the
+context port again. It compares with Spike's the completion record, the body
+bytes of segments below the fault, the bytes outside the body (except the tail
+of a mask load, which is agnostic) and the final memory, besides the usual
+checks against the model. Spike gives no cause or tval for a trim, so only the
+outcome and the new ``vl`` are compared then. The case file lists only nonzero
+PTEs, so the testbench clears each page-table page before its first entry.
+
+``make spike`` (``make -C dv/lsu_sys spike`` alone) builds both programs with
+the RISC-V cross compiler, runs Spike, replays both logs and prints a line for
+each program and the total below. The case files are also kept in
+``dv/tests/cases`` (``lsu_vec.lcase`` and ``lsu_priv.lcase``), and the test
+list replays them without Spike. ``make -C dv/lsu_sys spike-update`` rewrites
+them.
+
+.. list-table:: Spike check figures printed by ``make spike``
+   :header-rows: 1
+   :widths: 22 20 18 14 26
+
+   * - program
+     - vector instructions
+     - traps
+     - trims
+     - comparison
+   * - ``lsu_vec.c``
+     - 100
+     - 47
+     - 3
+     - all equal
+   * - ``lsu_priv.c``
+     - 118
+     - 57
+     - 3
+     - all equal
+   * - both
+     - 218
+     - 104
+     - 6
+     - all equal
+
+The Spike check leaves out what this Spike build cannot run or the programs
+do not set up: single elements that straddle two pages, A and D updates, MXR,
+Sv48, NAPOT and 1 GiB pages, PTE and response errors, and the PMP in U mode.
+It replays one instruction at a time, so kills, flushes and overlap between
+instructions are checked against the model only.
 
 Running
 ~~~~~~~
