@@ -303,7 +303,7 @@ Chaco-VTLB connected by the system testbench.
 | line and branch coverage | 90% | lines 100.0% (450 of 450), branches 99.9% (669 of 670), 6 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
 | formal proofs | at small sizes | the instruction queue proved unbounded by k-induction at depth 4 (one completion record per surviving instruction, the tag free rule, the first-beat hold, the lowest fault kept, a killed head freed within 3 cycles); its cover run reaches all 6 cover points | `make formal` |
 | mutants | 30, at most two waived | 25 rows, since 5 of the 30 drawn left the table with their lines (see known issues): 24 killed, 1 waived as equivalent (reason in the table) | `make mutants` |
-| Spike check | none | 1 program, 100 vector instructions of every form, masked and from vstart, 47 traps (33 page faults, 14 PMP access faults) and 3 trims: cause, tval, vstart, registers and memory equal | `make spike` |
+| Spike check | none | 2 programs, 218 vector instructions of every form, masked and from vstart, on 4 KiB and 2 MiB pages, as supervisor accesses with SUM clear and set and in U mode, 104 traps (90 page faults, 14 PMP access faults) and 6 trims: cause, tval, vstart, registers and memory equal | `make spike` |
 | ordering protocol models | each run under five minutes | 5 runs, no error (12.4 million states in 51 s in the largest, 61 s in the longest); 12 variants, each with one rule removed, fail as expected | `make model` |
 
 The synthesis slack takes ideal clocks and estimates wires from fan-out. The
@@ -373,7 +373,6 @@ block was not placed and routed.
   the documents. They are checked by every test and by the queue proof.
 - Only the default configuration of `cvt_lsu_cfg_t` is simulated. The system
   testbench has no scalar core (the block testbench checks the hold rule),
-  and its page tables change only while the block is idle. The Spike program
-  has no 2 MiB pages, no U-mode, no response errors and no misaligned
-  elements, which Spike traps; the block testbench covers them against the
-  model.
+  and its page tables change only while the block is idle. The Spike
+  programs have no response errors and no misaligned elements, which Spike
+  traps; the block testbench covers them against the model.
