@@ -398,6 +398,18 @@ fail when a target is missed: ``throughput`` (resident throughput),
 ``miss_overlap`` (miss overlap), ``fence_bound`` (fence bound) and
 ``address_switch`` (address-space switch).
 
+``element_latency`` gives the load-store unit's block testbench the latency of
+its translation model. It maps four pages, makes them resident with a load and
+a store over all four, and then sends six single-beat instructions into the
+idle block, one at a time: loads and stores of one lane, of eight lanes on one
+page and of eight lanes on four pages. It prints one ``figure`` line with the
+cycles from the acceptance of a beat to the offer and to the transfer of its
+result group, and to the transfer of the fault record, and fails if the offer
+latency differs between the beats. ``make test`` lists the line with the
+other figures. The measured figure is 6 cycles to the offer and to the
+transfer (the result port is always ready), and the record is transferred one
+cycle after the group, 7 cycles after the beat.
+
 Netlist checks
 --------------
 

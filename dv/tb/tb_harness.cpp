@@ -517,6 +517,7 @@ void Harness::sample_and_commit() {
     fail("fault record changed or dropped before its transfer");
   if (prev_mem_stall_ && (!mem_req_valid || mem_words != prev_mem_))
     fail("memory request changed or dropped before its transfer");
+  if (result_valid && !prev_result_stall_) result_offer_cycle = cycle;
   prev_result_stall_ = result_valid && !result_ready_;
   prev_fault_stall_ = fault_valid && !fault_ready_;
   prev_mem_stall_ = mem_req_valid && !mem_req_ready_;
@@ -620,6 +621,7 @@ void Harness::sample_and_commit() {
     r.tag = unsigned(get(w, 79, 2));
     if (trace_) std::printf("%8llu record %s\n", (unsigned long long)cycle, r.str().c_str());
     model->fault(r, cycle);
+    last_record_cycle = cycle;
     if (tag_owner_[r.tag] < 0) fail("fault record for a free tag " + std::to_string(r.tag));
     tag_owner_[r.tag] = -1;
     tag_free_cycle_[r.tag] = cycle;

@@ -158,6 +158,8 @@ class Harness {
   std::map<uint64_t, uint64_t> reads_at;
   uint64_t fences_done = 0;
   uint64_t last_result_cycle = 0;
+  uint64_t result_offer_cycle = 0;
+  uint64_t last_record_cycle = 0;
   uint64_t expected_assertions = 0;
   unsigned outstanding() const { return unsigned(out_.size()); }
   unsigned pending_insns() const { return unsigned(insns_q_.size()) + (cur_ ? 1 : 0); }
