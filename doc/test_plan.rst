@@ -745,12 +745,16 @@ The rules that the ordering protocol models confirm are covered as follows.
      - ``fault_pmp``, ``l4_late_responses``, and the check that every
        written byte belongs to a store field below its fault
 
-The rate tests check the figures of the specification's targets with the
-testbench's translation model (eight cycles, always ready) in place of
-Chaco-VTLB, one run for each width, form and direction, and print each
-figure. They are a block-level check. The targets
-themselves are measured with Chaco-VTLB connected, which this testbench does
-not do.
+The rate tests and ``latency_idle`` check the figures of the specification's
+targets with the testbench's translation model in place of Chaco-VTLB, one run
+for each width, form and direction, and print each figure. Under these
+conditions the model is always ready and offers every result group 6 cycles
+after its beat and the record in the cycle after the last group, as
+``element_latency`` measures on Chaco-VTLB alone with every page resident. The
+random tests keep latencies of 1 to 12 cycles with some 40-cycle misses, which
+open more overlaps between instructions. The rate tests are a block-level
+check, and the targets themselves are measured with Chaco-VTLB connected by
+the system testbench.
 
 Cover points
 ~~~~~~~~~~~~

@@ -58,13 +58,16 @@ void busy_ports(Harness &h) {
   k.rfwr_ready_p = 0.6;
 }
 
+// Chaco-VTLB offers the result group of a beat on resident pages six cycles after taking it
+constexpr unsigned kResidentLatency = 6;
+
 void ideal_ports(Harness &h, unsigned mem_lat) {
   Knobs &k = h.knobs;
   k.instr_p = 1;
   k.commit_p = 1;
   k.eager_commit = true;
   k.scalar_p = 1;
-  k.xlate_lat_min = k.xlate_lat_max = 8;
+  k.xlate_lat_min = k.xlate_lat_max = kResidentLatency;
   k.record_delay_max = 0;
   k.empty_group_p = 0;
   k.mem_lat_min = k.mem_lat_max = mem_lat;
