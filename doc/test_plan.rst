@@ -638,6 +638,15 @@ operations, about a quarter of them scalar, and ``random_long`` holds 3,000. ``m
        stores
    * - ``latency_idle``
      - the load and store latency targets
+   * - ``tval_refetch_kill``
+     - ordered and unordered gathers whose field 7 is PMP-denied or
+       answered with an error, with operand data 40 cycles after each
+       request. Each gather, or a load older than it, is killed 1 to 40
+       cycles after the index register is requested again for the tval.
+       The killed gather must offer no completion record, and the
+       instruction that next gets its tag must be accepted after the
+       refetched register and the translation record are transferred. The
+       same gathers also run without a kill
    * - ``random``, ``random_faults``
      - random programs of every form with back-pressure at every port, the
        second over faulting pages, PMP holes and error lines

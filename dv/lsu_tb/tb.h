@@ -116,6 +116,9 @@ struct VecOp {
   bool mask_asked = false;
   unsigned data_asked = 0;
   unsigned index_next = 0;
+  unsigned index_refetches = 0;
+  uint64_t refetch_cycle = 0;
+  uint64_t operand_cycle = 0;
 
   // translation side
   bool first_offered = false;

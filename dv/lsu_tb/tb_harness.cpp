@@ -971,6 +971,7 @@ void Harness::update(const Sample &s) {
     }
   }
   if (dut_->opdata_valid_i && s.opdata_ready) {
+    opq_.front().op->operand_cycle = cycle;
     opq_.pop_front();
     moved = true;
   }
@@ -1203,6 +1204,9 @@ void Harness::operand_request(const Sample &s) {
         op->index_next++;
       } else if (s.opreq_vreg > op->index_next) {
         fail(format("index register %u of instruction %u requested out of order", s.opreq_vreg, op->id));
+      } else {
+        op->index_refetches++;
+        op->refetch_cycle = cycle;
       }
       break;
     case 2:
