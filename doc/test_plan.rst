@@ -553,8 +553,9 @@ Port models
      - a translation model with Chaco-VTLB's port protocol: result groups in
        element order with random latency and misses, split at more than four
        pages, an empty group for an empty last beat at random, fault records
-       after the last group, fault-only-first trims, the trap flush window,
-       exact D setting and the tag reuse rule
+       after the last group or as late as a test holds them,
+       fault-only-first trims, the trap flush window, exact D setting and the
+       tag reuse rule
    * - memory request, response
      - a data cache that accepts requests in order with back-pressure,
        answers loads after random latency in any order, posts stores, and
@@ -764,6 +765,128 @@ random tests keep latencies of 1 to 12 cycles with some 40-cycle misses, which
 open more overlaps between instructions. The rate tests are a block-level
 check, and the targets themselves are measured with Chaco-VTLB connected by
 the system testbench.
+
+Protocol model counterexamples
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every run of ``MODEL_FAILS`` in ``make model`` ends with an error trace, the
+sequence of messages or cycles that breaks a property once one rule is
+removed. Each trace has a directed test that drives the same events at the
+block's ports, where the design keeps the rule, and checks that the failure
+does not happen. The traces were read from a run with two verifier threads.
+The first error found depends on the threads, so another run can report
+another trace of the same failure.
+
+The model's instruction of one element is replayed as a one-field
+instruction, and one of two elements as a strided access of two fields in two
+lines, so that each element has a memory request of its own. A kill of
+instructions that were never accepted, and the scalar accesses that it
+squashes, have no event at the block's ports and are left out. Where a kill
+must fall in the cycle of an event that the design times (a beat or a memory
+request), the test repeats the sequence with the kill one cycle later each
+time and fails unless at least one kill falls in that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 24 18 36
+
+   * - variant
+     - rule
+     - test
+     - sequence at the ports
+   * - ``lsu_order_no_beat_hold``
+     - no first beat after a kill before the records of the killed
+       instructions that offered a beat
+     - ``replay_no_beat_hold``, ``l1_killed_gather_flush``
+     - a scalar load, then a load killed while the element port stalls its
+       beat. A load accepted after the kill is committed, the killed beat
+       is taken and traps 12 cycles later, and the younger first beat must
+       follow the trap's record. ``l1_killed_gather_flush`` replays the
+       form of the trace in which the beat is taken before the kill and a
+       store is accepted and committed after it
+   * - ``lsu_order_early_completion``
+     - a completion record waits for its translation record
+     - ``replay_early_completion``
+     - a committed load of two fields whose field 1 traps in translation
+       and whose field 0 is then PMP-denied, with the translation record
+       held for 60 cycles after the result. The completion record (Trap at
+       field 0) must follow the translation record, and the handler's first
+       load, accepted after the trap and committed at once, must complete
+   * - ``lsu_order_early_commit_vector``
+     - the core commits only when no older instruction can trap or be
+       killed
+     - ``replay_early_commit_vector``
+     - a store to a read-only page, committed at once, and a load behind
+       it. The load must stay uncommitted until the store's trap is
+       reported, and is then killed or flushed
+   * - ``lsu_order_early_commit_no_trap``
+     - the same rule, so a scalar store performs only after every older
+       vector load retires
+     - ``replay_early_commit_no_trap``
+     - a vector load, a scalar load, a vector load and a scalar store on
+       the second vector load's line. The scalar store must not perform
+       before the completion records of both loads, and the second load
+       must return the line without it
+   * - ``lsu_order_free_before_record``
+     - a tag is freed only after its record, its last load response and
+       its last accepted write
+     - ``replay_free_before_record``
+     - a load killed while its beat is offered and not taken, its result
+       20 cycles after the beat and its record held for 80 cycles after
+       the kill. A
+       scalar store and load behind it are squashed, and of the store and
+       three loads that follow, the one that gets the killed load's tag
+       must be accepted after the record
+   * - ``lsu_order_free_before_write``
+     - the same rule
+     - ``replay_free_before_write``
+     - a committed store whose write the data cache refuses for 100 cycles
+       after the translation record, with four loads behind it. The
+       store's ordering output must stay high, and its completion record
+       and the reuse of its tag must follow the write
+   * - ``lsu_order_order_drop``
+     - ``ord_clear_i`` held until retirement or kill
+     - ``replay_order_drop``
+     - a committed store whose ordering input stays low (an older scalar
+       store waits) through its beat, result and record and for 100 cycles
+       more. The store must write nothing and offer no completion record
+       until the input rises, and the record must follow the write
+   * - ``lsu_pipe_hold_bypass``
+     - the hold ends only in the cycle after the last record
+     - ``replay_hold_bypass``
+     - a load killed 1 to 8 cycles after its acceptance, once in the cycle
+       its beat is taken, and a load accepted in the kill cycle. The
+       killed load traps one cycle after its beat and its record is held
+       for 0, 3 or 6 cycles. The younger first beat must come after the
+       record's cycle, and the younger load must complete
+   * - ``lsu_pipe_hold_accepted_only``
+     - the hold counts a beat offered but not taken in the kill cycle
+     - ``replay_hold_accepted_only``
+     - the same with the element port stalled up to the kill cycle, once
+       with the beat first offered in the kill cycle and taken in the next
+   * - ``lsu_pipe_drop_early``
+     - ``ord_pending_o`` falls in the cycle after the last write
+     - ``replay_drop_early``
+     - a committed store of two fields in two lines, then a scalar load of
+       the second line that the core offers in every cycle that the hold
+       rule allows. The load must perform after the second write and read
+       its data
+   * - ``lsu_pipe_stage2_no_fault``
+     - the second issue stage drops a request after a recorded fault
+     - ``replay_stage2_no_fault``
+     - a committed store of two fields in two lines whose field 0 is
+       PMP-denied, with the data cache always ready. Nothing may be
+       written, and the store traps at field 0 with cause 7
+   * - ``lsu_pipe_free_early``
+     - a tag is freed only with nothing of it in the issue stages
+     - ``replay_free_early``
+     - a load of two fields in two lines, a scalar load and an uncommitted
+       store behind it. The load is killed 1 to 9 cycles after its result,
+       once in the cycle its first memory request is accepted, and its
+       record is transferred in the kill cycle. The killed load must offer
+       no completion record, and the load that gets its tag must be
+       accepted after its responses, which come 20 cycles after the
+       requests
 
 Cover points
 ~~~~~~~~~~~~

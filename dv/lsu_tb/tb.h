@@ -48,6 +48,7 @@ struct Knobs {
   double miss_p = 0.0;
   unsigned miss_lat = 40;
   unsigned record_delay_max = 2;
+  bool hold_records = false;  // no new fault record is offered while set
   double empty_group_p = 0.5;
 
   // data cache and PMP
@@ -201,6 +202,7 @@ class Harness {
   unsigned ord_pending_seen = 0;
   uint64_t mem_writes = 0;
   uint64_t mem_reads = 0;
+  uint64_t mem_responses = 0;
   uint64_t kills = 0;
   uint64_t flushes = 0;
 

@@ -514,6 +514,7 @@ void Harness::drive() {
   }
 
   // fault port
+  bool offered = fault_valid_ && record_op_;
   fault_valid_ = false;
   if (!xorder_.empty()) {
     VecOp *op = xorder_.front();
@@ -522,7 +523,7 @@ void Harness::drive() {
         record_op_ = op;
         record_ready_at_ = cycle + rng.range(0, knobs.record_delay_max);
       }
-      fault_valid_ = cycle >= record_ready_at_;
+      fault_valid_ = cycle >= record_ready_at_ && (offered || !knobs.hold_records);
     }
   }
   d->fault_valid_i = fault_valid_;
@@ -1007,6 +1008,7 @@ void Harness::update(const Sample &s) {
   if (rsp_valid_ && s.mem_rsp_ready) {
     trace(format("response lid %u%s", rsp_.lid, rsp_.err ? " error" : ""));
     rsp_valid_ = false;
+    ++mem_responses;
     moved = true;
   }
 
