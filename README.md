@@ -319,14 +319,12 @@ block was not placed and routed.
   cycle with that lifetime. Memory issue still takes four registers from a
   translation result to its request where the architecture gives two, which
   is the largest part left to remove. Stores meet the figure (60.01).
-- Four tests of the block testbench fail, and are listed in
-  `dv/lsu_tb/known_failures.txt`: its rate and latency tests
-  (`l10_unit_rate_aligned`, `l10_unit_rate_misaligned`,
-  `l9_gather_index64_rate`, `latency_idle`) check the target figures with the
-  testbench's own translation model, which takes eight cycles where
-  Chaco-VTLB's vector TLB hit takes fewer, and they miss by up to 5.3 bytes a
-  cycle, 0.05 elements a cycle and two cycles. The targets themselves are
-  measured with Chaco-VTLB connected, above.
+- One test of the block testbench fails, and is listed in
+  `dv/lsu_tb/known_failures.txt`: `l10_unit_rate_aligned` measures 52.68
+  bytes a cycle for unit-stride loads against 56 (stores 60.01), with the
+  testbench's translation model at Chaco-VTLB's element-to-result latency on
+  resident pages (6 cycles, measured by `element_latency` in `make test`).
+  This is the aligned load target above.
 - One branch of the load-store unit is reached by no test (99.9% of branches,
   `make coverage`): the tval refetch of an index given up in
   `cvt_lsu_queue_tval` when its slot is killed while the refetch waits and
