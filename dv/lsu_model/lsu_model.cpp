@@ -188,6 +188,7 @@ Fault field_fault(const Instr &in, const Env &env, Field &fd) {
       return ft;
     }
   }
+  fd.clean = true;
   return ft;
 }
 
@@ -294,22 +295,33 @@ Plan plan(const Instr &in, const Operands &ops, const Env &env) {
 
 std::array<Expect, kGroupBytes> load_expect(const Plan &p, const Memory &mem) {
   std::array<Expect, kGroupBytes> e;
-  unsigned s = p.instr.size();
+  bool response = p.fault.valid && p.fault.source == Source::Response;
   for (const Field &fd : p.fields) {
     unsigned at = fd.row * kRegBytes + fd.row_byte;
-    if (fd.seg >= p.stop_seg) {
-      for (unsigned b = 0; b < s; ++b) e[at + b].kind = Expect::Any;
-      continue;
-    }
+    bool below = fd.k < p.stop_k;
+    if (!below && !(response && fd.clean)) continue;
     for (const Part &pt : fd.parts) {
       for (unsigned b = 0; b < pt.bytes; ++b) {
         Expect &x = e[at + pt.skip + b];
-        x.kind = Expect::Value;
-        x.values = mem.values(pt.pa + b);
+        if (below) {
+          x.kind = Expect::Value;
+          x.values = mem.values(pt.pa + b);
+        } else {
+          x.early = mem.values(pt.pa + b);
+        }
       }
     }
   }
   return e;
+}
+
+const Field *field_at(const Plan &p, unsigned group_byte) {
+  unsigned s = p.instr.size();
+  for (const Field &fd : p.fields) {
+    unsigned at = fd.row * kRegBytes + fd.row_byte;
+    if (group_byte >= at && group_byte < at + s) return &fd;
+  }
+  return nullptr;
 }
 
 void apply_store(const Plan &p, Memory &mem) {

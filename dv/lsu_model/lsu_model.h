@@ -148,13 +148,17 @@ struct Field {
   unsigned row_byte = 0;
   bool wraps = false;
   bool translated = false;  // every page of it translates
+  bool clean = false;  // translates, passes PMP and reads no error line
   std::vector<Part> parts;
 };
 
+// A kept byte above a response error may instead hold early, the value at its field's own
+// address, when its row was written before the error response was taken.
 struct Expect {
-  enum Kind : uint8_t { Keep, Value, Any };
+  enum Kind : uint8_t { Keep, Value };
   Kind kind = Keep;
   std::vector<uint8_t> values;
+  std::vector<uint8_t> early;
 };
 
 struct Record {
@@ -201,6 +205,9 @@ Plan plan(const Instr &in, const Operands &ops, const Env &env);
 
 // load result over the whole destination group, against memory at the load's place in program order
 std::array<Expect, kGroupBytes> load_expect(const Plan &p, const Memory &mem);
+
+// the field whose body holds a byte of the destination group, if any
+const Field *field_at(const Plan &p, unsigned group_byte);
 
 // store effect on memory in program order
 void apply_store(const Plan &p, Memory &mem);

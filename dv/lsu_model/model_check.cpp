@@ -1,3 +1,4 @@
+#include <array>
 #include <cstdio>
 #include <string>
 
@@ -152,6 +153,42 @@ void response_error() {
          "response: lowest field part in the error line");
 }
 
+void load_bytes() {
+  Env env = flat();
+  env.error_lines.insert(0x80080 / 64);
+  Memory mem(3);
+  Operands ops;
+  Instr in;
+  in.nf = 2;
+  in.eew = 2;
+  in.emul = 1;
+  in.evl = 32;
+  in.base = 0x10040;
+  Plan p = plan(in, ops, env);
+  // segment 8 starts the error line, so field 16 faults and both rows of field 1 hold segments 0 to 31
+  std::array<Expect, kGroupBytes> e = load_expect(p, mem);
+  expect(p.fault.k == 16 && p.record.idx == 8, "load bytes: field 16 reads the error line");
+  expect(e[7 * 4].kind == Expect::Value && e[7 * 4].values.front() == mem.value(0x80078),
+         "load bytes: segment 7 field 0 holds its own value");
+  expect(e[128 + 7 * 4].kind == Expect::Value, "load bytes: segment 7 field 1 is below the fault");
+  expect(e[8 * 4].kind == Expect::Keep && e[8 * 4].early.empty(), "load bytes: the faulting field is kept");
+  expect(e[128 + 8 * 4].kind == Expect::Keep && e[128 + 8 * 4].early.empty(),
+         "load bytes: a field in the error line is kept");
+  expect(e[16 * 4].kind == Expect::Keep && e[16 * 4].early.size() == 1 && e[16 * 4].early.front() == mem.value(0x800c0),
+         "load bytes: a clean field above the error may hold its own value in a row written early");
+  expect(e[4 * 64].kind == Expect::Keep && e[4 * 64].early.empty(), "load bytes: a byte outside the body is kept");
+  expect(field_at(p, 128 + 9 * 4 + 3)->k == 19, "load bytes: field of a group byte");
+
+  env.error_lines.clear();
+  env.fault_page(0x11000, LoadPage, StorePage);
+  in.base = 0x10f80;
+  p = plan(in, ops, env);
+  e = load_expect(p, mem);
+  expect(p.fault.k == 32 && p.fault.source == Source::Translation, "load bytes: page fault at segment 16");
+  expect(e[16 * 4].kind == Expect::Keep && e[16 * 4].early.empty() && e[31 * 4].early.empty(),
+         "load bytes: every field above a translation fault is kept");
+}
+
 void dirty_pages() {
   Env env;
   env.map(0x20000, 0x60000, 8, false);
@@ -196,6 +233,7 @@ int main() {
   segment_fault();
   wrap_and_pmp();
   response_error();
+  load_bytes();
   dirty_pages();
   std::printf("%s model_check\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
