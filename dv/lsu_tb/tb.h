@@ -111,6 +111,9 @@ struct VecOp {
   lsum::Group image{};
   std::array<bool, lsum::kGroupBytes> written{};
   std::array<unsigned, lsum::kGroupRegs> row_writes{};
+  std::array<uint64_t, lsum::kGroupRegs> row_offer{};  // first offer of each row's write
+  uint64_t error_cycle = UINT64_MAX;  // the error response of the faulting part taken
+  std::vector<lsum::Expect> expect;  // kept for a killed load, whose writes may still arrive
 
   // operand requests
   bool mask_asked = false;
@@ -188,7 +191,9 @@ class Harness {
   uint64_t release_cycle = 0;
 
   void fail(const std::string &msg);
+  void fail_data(const std::string &msg);
   bool failed() const { return !errors_.empty(); }
+  bool passed() const { return errors_.empty() && data_errors_.empty(); }
   uint64_t memory(uint64_t pa) const;
   void poke(uint64_t pa, uint8_t v);
   const std::vector<std::unique_ptr<VecOp>> &vec_ops() const { return vecs_; }
@@ -200,6 +205,18 @@ class Harness {
   uint64_t mem_reads = 0;
   uint64_t kills = 0;
   uint64_t flushes = 0;
+
+  // load requests and responses taken, while log_memory is set
+  struct MemEvent {
+    uint64_t cycle = 0;
+    bool response = false;
+    bool err = false;
+    uint64_t line = 0;
+    uint64_t be = 0;
+    unsigned lid = 0;
+  };
+  bool log_memory = false;
+  std::vector<MemEvent> mem_log;
 
  private:
   struct Sample;
@@ -261,12 +278,16 @@ class Harness {
   void cover(const std::string &point) { ++covers_[point]; }
   void trace(const std::string &line) const;
   void evaluate(VecOp &v);
+  void note_write(VecOp &v, const Sample &s);
+  void check_loaded(VecOp &v, bool complete);
+  unsigned check_row(VecOp &v, const lsum::Expect *e, unsigned row, bool complete);
   void evaluate_scalar(ScalarOp &o);
   size_t position(const VecOp *op) const;
 
   std::unique_ptr<VerilatedContext> ctxp_;
   std::unique_ptr<Vlsu_tb_top> dut_;
   std::vector<std::string> errors_;
+  std::vector<std::string> data_errors_;
   bool in_reset_ = true;
   bool started_ = false;
   bool trace_ = false;

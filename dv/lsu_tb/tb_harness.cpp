@@ -148,8 +148,15 @@ Harness::Harness(const std::string &test_name, uint64_t seed)
 Harness::~Harness() { dut_->final(); }
 
 void Harness::fail(const std::string &msg) {
-  if (errors_.size() < 20) std::printf("cycle %" PRIu64 ": %s\n", cycle, msg.c_str());
+  if (errors_.size() + data_errors_.size() < 20) std::printf("cycle %" PRIu64 ": %s\n", cycle, msg.c_str());
   errors_.push_back(msg);
+}
+
+// A wrong register byte does not stop the run, because the harness keeps its own copy of
+// each destination group, and the run still reaches the cover points behind it.
+void Harness::fail_data(const std::string &msg) {
+  if (errors_.size() + data_errors_.size() < 20) std::printf("cycle %" PRIu64 ": %s\n", cycle, msg.c_str());
+  data_errors_.push_back(msg);
 }
 
 uint64_t Harness::memory(uint64_t pa) const {
@@ -250,7 +257,7 @@ void Harness::reset(unsigned cycles) {
     VecOp *v = program_[p].vec;
     if (!v) continue;
     if (v->dropped) lost = true;
-    if (lost && v->retired) v->unchecked = true;
+    if (lost && (v->retired || v->killed)) v->unchecked = true;
   }
   lost = false;
   for (size_t p = 0; p < dispatch_; ++p) {
@@ -390,7 +397,8 @@ bool Harness::finish() {
   std::printf("%s: %" PRIu64 " cycles, %zu vector and %zu scalar operations, %" PRIu64 " line writes, %" PRIu64
               " line reads, %" PRIu64 " kills, %" PRIu64 " flushed\n",
               name.c_str(), cycle, vecs_.size(), scalars_.size(), mem_writes, mem_reads, kills, flushes);
-  return !failed();
+  if (!data_errors_.empty()) std::printf("%s: %zu register write checks failed\n", name.c_str(), data_errors_.size());
+  return passed();
 }
 
 void Harness::trace(const std::string &line) const {
@@ -997,6 +1005,7 @@ void Harness::update(const Sample &s) {
     bool fresh = held_mem_.since == cycle;
     if (s.mem_req_ready) {
       mem_request(s, fresh);
+      if (log_memory && !s.mem_store) mem_log.push_back({cycle, false, false, s.mem_line, s.mem_be, s.mem_lid});
       moved = true;
     } else if (fresh) {
       mem_request(s, true);
@@ -1005,6 +1014,15 @@ void Harness::update(const Sample &s) {
   }
   if (rsp_valid_ && s.mem_rsp_ready) {
     trace(format("response lid %u%s", rsp_.lid, rsp_.err ? " error" : ""));
+    if (log_memory) mem_log.push_back({cycle, true, rsp_.err, rsp_.line, rsp_.be, rsp_.lid});
+
+    // the cycle in which a load learns of its reported response error
+    for (VecOp *v : owner_) {
+      if (!rsp_.err || !v || v->in.store || v->cpl_offered) continue;
+      if (v->plan.fault.source != lsum::Source::Response) continue;
+      uint64_t pa = v->plan.field(v->plan.fault.k)->parts[v->plan.fault.part].pa;
+      if (pa / 64 == rsp_.line && ((rsp_.be >> (pa % 64)) & 1)) v->error_cycle = cycle;
+    }
     rsp_valid_ = false;
     moved = true;
   }
@@ -1233,9 +1251,14 @@ void Harness::register_write(const Sample &s) {
   if (op->killed) {
     if (held_rfwr_.since > op->kill_cycle)
       fail(format("register write of instruction %u offered after its kill", op->id));
+    note_write(*op, s);
+    if (!op->expect.empty()) check_row(*op, op->expect.data(), s.rfwr_vreg % lsum::kGroupRegs, false);
     return;
   }
-  if (op->xflushed) return;
+  if (op->xflushed) {
+    note_write(*op, s);
+    return;
+  }
   if (op->cpl_offered) fail(format("register write of instruction %u after its completion record", op->id));
   if (op->in.store) fail(format("register write of store %u", op->id));
   unsigned row = s.rfwr_vreg;
@@ -1257,7 +1280,64 @@ void Harness::register_write(const Sample &s) {
     op->image[row][b] = s.rfwr_data[b];
     op->written[at] = true;
   }
+  op->row_offer[row] = held_rfwr_.since;
   if (!stats.first_write) stats.first_write = cycle;
+}
+
+void Harness::note_write(VecOp &v, const Sample &s) {
+  unsigned row = s.rfwr_vreg % lsum::kGroupRegs;
+  for (unsigned b = 0; b < 64; ++b) {
+    if (!((s.rfwr_be >> b) & 1)) continue;
+    v.image[row][b] = s.rfwr_data[b];
+    v.written[row * 64 + b] = true;
+  }
+  v.row_offer[row] = held_rfwr_.since;
+}
+
+// An enabled byte may carry only what the load read for that byte's own field. A byte at or
+// above the reported fault is kept, except that a row offered before the response error was
+// taken may hold the value at each clean field's own address.
+unsigned Harness::check_row(VecOp &v, const Expect *e, unsigned row, bool complete) {
+  unsigned bad = 0;
+  for (unsigned b = 0; b < 64; ++b) {
+    unsigned at = row * 64 + b;
+    if (!v.written[at]) continue;
+    const Expect &x = e[at];
+    uint8_t got = v.image[row][b];
+    auto holds = [&](const std::vector<uint8_t> &vals) {
+      return std::find(vals.begin(), vals.end(), got) != vals.end();
+    };
+    bool ok = x.kind == Expect::Value ? holds(x.values) : holds(x.early) && v.row_offer[row] <= v.error_cycle;
+    if (ok || bad++ >= 4) continue;
+
+    std::string want = format("kept 0x%02x", v.ops.old[row][b]);
+    if (x.kind == Expect::Value && complete) want = format("0x%02x", x.values.front());
+    if (x.kind == Expect::Value && !complete) want += format(" or 0x%02x", x.values.front());
+    if (x.kind == Expect::Keep && !x.early.empty())
+      want += format(" (its own value 0x%02x only in a row offered by cycle %" PRIu64
+                     ", the error response, offered in cycle %" PRIu64 ")",
+                     x.early.front(), v.error_cycle, v.row_offer[row]);
+    const lsum::Field *fd = lsum::field_at(v.plan, at);
+    std::string field = fd ? format("field %u", fd->k) : "no field";
+    std::string state = std::string(v.xflushed ? ", flushed" : "") + (v.killed ? ", killed" : "");
+    fail_data(format("instruction %u tag %d (%s%s): row %u byte %u of %s written 0x%02x, expected %s", v.id, v.tag,
+                     v.in.text().c_str(), state.c_str(), row, b, field.c_str(), got, want.c_str()));
+  }
+  return bad;
+}
+
+void Harness::check_loaded(VecOp &v, bool complete) {
+  std::array<Expect, lsum::kGroupBytes> e = lsum::load_expect(v.plan, model_mem_);
+  unsigned bad = 0;
+  for (unsigned b = 0; complete && b < lsum::kGroupBytes; ++b) {
+    if (e[b].kind != Expect::Value || v.written[b]) continue;
+    if (bad++ < 4)
+      fail(format("instruction %u (%s): row %u byte %u never written, holds 0x%02x, model 0x%02x", v.id,
+                  v.in.text().c_str(), b / 64, b % 64, v.image[b / 64][b % 64], e[b].values.front()));
+  }
+  for (unsigned row = 0; row < lsum::kGroupRegs; ++row) bad += check_row(v, e.data(), row, complete);
+  if (bad > 4) fail_data(format("instruction %u: %u register bytes differ from the model", v.id, bad));
+  if (v.killed) v.expect.assign(e.begin(), e.end());
 }
 
 void Harness::completion_offer(const Sample &s) {
@@ -1418,6 +1498,8 @@ void Harness::advance_model() {
         evaluate(v);
       } else if (!v.killed && !v.dropped) {
         break;
+      } else if (v.killed && !v.dropped && !v.unchecked && !v.in.store) {
+        check_loaded(v, false);
       }
     }
     ++eval_;
@@ -1465,6 +1547,7 @@ void Harness::evaluate(VecOp &v) {
       fail(format("instruction %u flushed in the name of instruction %u, killed before its first beat", v.id,
                   v.flushed_by->id));
     if (v.committed && !knobs.eager_commit) fail(format("committed instruction %u flushed", v.id));
+    if (!v.in.store) check_loaded(v, false);
     return;
   }
   if (v.cpl.outcome == lsum::Flush) return;
@@ -1480,17 +1563,7 @@ void Harness::evaluate(VecOp &v) {
     fail(format("instruction %u sent %u fields to translation, the model needs %zu", v.id, v.sent_pos, need));
 
   if (!v.in.store) {
-    std::array<Expect, lsum::kGroupBytes> e = lsum::load_expect(v.plan, model_mem_);
-    unsigned bad = 0;
-    for (unsigned b = 0; b < lsum::kGroupBytes; ++b) {
-      if (e[b].kind != Expect::Value) continue;
-      uint8_t got = v.image[b / 64][b % 64];
-      bool ok = v.written[b] && std::find(e[b].values.begin(), e[b].values.end(), got) != e[b].values.end();
-      if (!ok && bad++ < 4)
-        fail(format("instruction %u (%s): row %u byte %u %s 0x%02x, model 0x%02x", v.id, v.in.text().c_str(), b / 64,
-                    b % 64, v.written[b] ? "holds" : "never written, holds", got, e[b].values.front()));
-    }
-    if (bad > 4) fail(format("instruction %u: %u register bytes differ from the model", v.id, bad));
+    check_loaded(v, true);
     return;
   }
 
