@@ -606,6 +606,7 @@ void System::sample() {
     uint64_t be = d.rfwr_be_o;
     uint64_t sig = mix_wide(mix(mix(mix(0, tag), row), be), d.rfwr_data_o, 16);
     if (rfwr_stall_ && sig != rfwr_sig_) fail("register write changed before its transfer");
+    if (!rfwr_stall_) rfwr_since_ = cycle;
     Insn *x = holder(tag, "register write");
     if (x && !rfwr_stall_ && x->killed && x->kill_cycle < cycle)
       fail("register write of killed " + what(x) + " offered after the kill");
@@ -619,7 +620,13 @@ void System::sample() {
         x->regs[row][b] = wide_byte(d.rfwr_data_o, b);
         x->written[row * 64 + b] = true;
       }
+      x->row_offer[row] = rfwr_since_;
       x->first_rfwr_cycle = std::min(x->first_rfwr_cycle, cycle);
+      if (!x->expect_bytes.empty()) {
+        std::string first;
+        if (check_row(x, x->expect_bytes.data(), row, false, first))
+          fail(what(x) + ", out of the program: register bytes wrong, first " + first);
+      }
     }
     rfwr_stall_ = !rfwr_ready_;
     rfwr_sig_ = sig;
@@ -673,8 +680,10 @@ void System::sample() {
         Load &l = loads_[lid & 31];
         if (l.busy) fail("load identifier " + std::to_string(lid) + " used while outstanding");
         l.busy = true;
-        for (unsigned b = 0; b < 64; ++b) l.data[b] = mem.byte(pa + b);
+        l.line = line;
+        l.be = be;
         l.err = env.error_line(pa);
+        for (unsigned b = 0; b < 64; ++b) l.data[b] = l.err ? uint8_t(rng.next()) : mem.byte(pa + b);
         if (l.err) ++rsp_errors;
         l.due = cycle + rng.range(mem_lat_min, mem_lat_max);
         ++loads_out_;
@@ -688,6 +697,14 @@ void System::sample() {
     mem_stall_ = false;
   }
   if (rsp_valid_ && d.mem_rsp_ready_o) {
+    // the cycle in which a load learns of its reported response error
+    const Load &l = loads_[rsp_lid_];
+    for (Insn *x : holder_) {
+      if (!l.err || !x || x->in.store || x->cpl_offer_cycle != UINT64_MAX) continue;
+      if (x->plan.fault.source != lsum::Source::Response) continue;
+      uint64_t pa = x->plan.field(x->plan.fault.k)->parts[x->plan.fault.part].pa;
+      if (pa / 64 == l.line && ((l.be >> (pa % 64)) & 1)) x->error_cycle = cycle;
+    }
     loads_[rsp_lid_].busy = false;
     --loads_out_;
     rsp_valid_ = false;
@@ -785,6 +802,8 @@ void System::process() {
       if (x->dropped && x->in.store) {
         for (const lsum::MemWrite &w : x->plan.writes) expect.write_maybe(w.pa, w.value);
         d_allowed.insert(x->plan.d_allowed.begin(), x->plan.d_allowed.end());
+      } else if (!x->dropped && !x->in.store) {
+        check_discarded(x);
       }
     } else {
       check_insn(x);
@@ -809,28 +828,62 @@ void System::check_insn(Insn *x) {
   auto e = lsum::load_expect(p, expect);
   unsigned bad = 0;
   std::string first;
-  uint8_t body_rows = 0;
   for (unsigned b = 0; b < lsum::kGroupBytes; ++b) {
-    unsigned row = b / 64, at = b % 64;
-    uint8_t v = x->regs[row][at];
-    bool w = x->written[b];
-    bool ok = true;
-    if (e[b].kind != lsum::Expect::Keep) body_rows |= uint8_t(1u << row);
-    if (e[b].kind == lsum::Expect::Keep) {
-      ok = !w;
-    } else if (e[b].kind == lsum::Expect::Value) {
-      ok = w && std::find(e[b].values.begin(), e[b].values.end(), v) != e[b].values.end();
-    }
-    if (!ok && bad++ == 0) {
-      char buf[160];
-      std::snprintf(buf, sizeof buf, "row %u byte %u %s 0x%02x, expected %s 0x%02x", row, at,
-                    w ? "written" : "not written", v, e[b].kind == lsum::Expect::Keep ? "kept" : "value",
-                    e[b].kind == lsum::Expect::Keep ? x->ops.old[row][at] : e[b].values.front());
-      first = buf;
-    }
+    if (e[b].kind != lsum::Expect::Value || x->written[b]) continue;
+    if (bad++ == 0)
+      first = "row " + std::to_string(b / 64) + " byte " + std::to_string(b % 64) + " not written, holds " +
+              hex(x->regs[b / 64][b % 64]) + ", expected " + hex(e[b].values.front());
   }
+  for (unsigned row = 0; row < lsum::kGroupRegs; ++row) bad += check_row(x, e.data(), row, true, first);
   if (bad) fail(what(x) + ": " + std::to_string(bad) + " register bytes wrong, first " + first);
+  uint8_t body_rows = 0;
+  for (const lsum::Field &fd : p.fields) body_rows |= uint8_t(1u << fd.row);
   if (x->rows_written & ~body_rows) fail(what(x) + ": wrote a row that holds no body byte");
+}
+
+// An enabled byte may carry only what the load read for that byte's own field. A byte at or
+// above the reported fault is kept, except that a row offered before the response error was
+// taken may hold the value at each clean field's own address.
+unsigned System::check_row(Insn *x, const lsum::Expect *e, unsigned row, bool complete, std::string &first) {
+  unsigned bad = 0;
+  for (unsigned b = 0; b < 64; ++b) {
+    unsigned at = row * 64 + b;
+    if (!x->written[at]) continue;
+    const lsum::Expect &w = e[at];
+    uint8_t got = x->regs[row][b];
+    auto holds = [&](const std::vector<uint8_t> &vals) {
+      return std::find(vals.begin(), vals.end(), got) != vals.end();
+    };
+    bool ok = w.kind == lsum::Expect::Value ? holds(w.values) : holds(w.early) && x->row_offer[row] <= x->error_cycle;
+    if (ok) continue;
+    if (bad++ > 0 || !first.empty()) continue;
+
+    const lsum::Field *fd = lsum::field_at(x->plan, at);
+    std::string want = "kept " + hex(x->ops.old[row][b]);
+    if (w.kind == lsum::Expect::Value && complete) want = hex(w.values.front());
+    if (w.kind == lsum::Expect::Value && !complete) want += " or " + hex(w.values.front());
+    if (w.kind == lsum::Expect::Keep && !w.early.empty())
+      want += " (its own value " + hex(w.early.front()) + " only in a row offered by cycle " +
+              std::to_string(x->error_cycle) + ", the error response, offered in cycle " +
+              std::to_string(x->row_offer[row]) + ")";
+    first = "row " + std::to_string(row) + " byte " + std::to_string(b) + " of " +
+            (fd ? "field " + std::to_string(fd->k) : std::string("no field")) + " written " + hex(got) +
+            ", expected " + want;
+  }
+  return bad;
+}
+
+// a load dropped from the program by a kill or an older trap is held to what it read, at its
+// place in the program, and its writes still in flight are checked as they arrive
+void System::check_discarded(Insn *x) {
+  auto e = lsum::load_expect(x->plan, expect);
+  unsigned bad = 0;
+  std::string first;
+  for (unsigned row = 0; row < lsum::kGroupRegs; ++row) bad += check_row(x, e.data(), row, false, first);
+  std::string state = x->killed ? ", killed" : x->retired ? ", " + x->record.text() + ", out of the program"
+                                                         : ", out of the program";
+  if (bad) fail(what(x) + state + ": " + std::to_string(bad) + " register bytes wrong, first " + first);
+  x->expect_bytes.assign(e.begin(), e.end());
 }
 
 void System::tick() {

@@ -93,6 +93,9 @@ struct Insn {
   lsum::Group regs{};
   std::array<bool, lsum::kGroupBytes> written{};
   uint8_t rows_written = 0;
+  std::array<uint64_t, lsum::kGroupRegs> row_offer{};  // first offer of each row's write
+  uint64_t error_cycle = UINT64_MAX;  // the error response of the faulting part taken
+  std::vector<lsum::Expect> expect_bytes;  // kept for a load out of the program, whose writes may still arrive
   uint8_t data_rows_requested = 0;
   bool mask_requested = false;
   uint64_t first_rfwr_cycle = UINT64_MAX;
@@ -188,6 +191,8 @@ class System {
     std::array<uint8_t, 64> data{};
     bool err = false;
     uint64_t due = 0;
+    uint64_t line = 0;
+    uint64_t be = 0;
   };
   struct WalkReq {
     unsigned tag;
@@ -203,6 +208,8 @@ class System {
   void do_kill(Insn *victim);
   void process();
   void check_insn(Insn *x);
+  unsigned check_row(Insn *x, const lsum::Expect *e, unsigned row, bool complete, std::string &first);
+  void check_discarded(Insn *x);
   Insn *pick_commit();
   Insn *holder(unsigned tag, const char *port);
   std::string what(const Insn *x) const;
@@ -255,6 +262,7 @@ class System {
 
   // stability under back-pressure
   bool cpl_stall_ = false, rfwr_stall_ = false, mem_stall_ = false, opreq_stall_ = false;
+  uint64_t rfwr_since_ = 0;
   uint64_t cpl_sig_ = 0, rfwr_sig_ = 0, mem_sig_ = 0, opreq_sig_ = 0;
 };
 
