@@ -214,7 +214,7 @@ test:
 	done; \
 	echo "test: $$passed passed, $$failed failed"; \
 	if [ -d $(TEST_OUT)/top/logs ]; then grep -h '^target \|^figure ' $(TEST_OUT)/top/logs/*.log; fi; \
-	if [ -d $(TEST_OUT)/lsu_sys/logs ]; then grep -h '^target ' $(TEST_OUT)/lsu_sys/logs/*.log | sort -u; fi; \
+	if [ -d $(TEST_OUT)/lsu_sys/logs ]; then grep -h '^target \|^figure ' $(TEST_OUT)/lsu_sys/logs/*.log | sort -u; fi; \
 	[ $$failed -eq 0 ]
 
 test-build-%:

@@ -36,7 +36,7 @@ xargs -P "$jobs" -L 1 sh -c '
 ' "$logs" < "$list" > "$results"
 
 sort -k2,2 -k3,3n "$results"
-grep -h '^target ' "$logs"/*.log | sort
+grep -h '^target \|^figure ' "$logs"/*.log | sort
 
 # a test listed with a reason in the known failures is reported, not counted
 passed=0

@@ -109,6 +109,29 @@ System *make(uint64_t seed, const std::string &name, unsigned pages, unsigned la
   return s;
 }
 
+// Slot lifetime in the measured pass, the last count instructions: from acceptance to the
+// completion record being taken, and to the next acceptance of the same tag four instructions
+// later, as medians.
+void lifetime(const System &s, const std::string &name, size_t count) {
+  const auto &all = s.insns();
+  std::vector<uint64_t> record, reuse;
+  for (size_t i = all.size() - count; i + 4 < all.size(); ++i) {
+    const Insn &x = *all[i], &next = *all[i + 4];
+    if (next.tag != x.tag || !x.retired) continue;
+    record.push_back(x.retire_cycle - x.accept_cycle);
+    reuse.push_back(next.accept_cycle - x.accept_cycle);
+  }
+  if (record.empty()) {
+    std::printf("figure %s slot lifetime: none measured\n", name.c_str());
+    return;
+  }
+  std::sort(record.begin(), record.end());
+  std::sort(reuse.begin(), reuse.end());
+  std::printf("figure %s slot lifetime: record taken %" PRIu64 " cycles after acceptance, tag accepted again after %"
+              PRIu64 " (medians of %zu instructions of the measured pass)\n",
+              name.c_str(), record[record.size() / 2], reuse[reuse.size() / 2], record.size());
+}
+
 // unit-stride, LMUL 8, 16 KiB
 bool unit_target(uint64_t seed, const std::string &name, bool store, unsigned eew, unsigned offset,
                  double required) {
@@ -121,6 +144,7 @@ bool unit_target(uint64_t seed, const std::string &name, bool store, unsigned ee
   }
   st.amount = 16384;
   double figure = run_stream(*s, st);
+  if (!store && offset == 0) lifetime(*s, name, st.instrs.size());
   return report(*s, name, figure, required, true, true);
 }
 
