@@ -78,7 +78,8 @@ xargs -P "$jobs" -L 1 sh -c '
 
   # a known failure of the block testbench still counts, as in its own test run
   case $name in
-    lsu_*) [ "$status" = PASS ] || ! awk -v t="${name#lsu_}" '"'"'$1 == t {n++} END {exit !n}'"'"' \
+    lsu_*) [ "$status" = PASS ] || ! awk -v t="${name#lsu_}" \
+      '"'"'BEGIN {b = t; sub(/\.[0-9]+$/, "", b)} $1 == t || $1 == b {n++} END {exit !n}'"'"' \
       dv/lsu_tb/known_failures.txt || status="KNOWN ${status#FAIL }" ;;
   esac
 

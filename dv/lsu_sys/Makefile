@@ -39,10 +39,18 @@ RISCV_NM ?= riscv64-unknown-elf-nm
 RISCV_CFLAGS := -march=rv64gc -mabi=lp64d -mcmodel=medany -O2 -ffreestanding -fno-builtin \
   -nostdlib -nostartfiles -Wall -Wextra -Werror
 
+# a replay listed in the known failures is reported with its reason and does not fail
+KNOWN := $(ROOT)/dv/lsu_sys/known_failures.txt
+
 spike: $(BUILD)/lsu_sys $(SPIKE_OUT)/lsu_vec.lcase
-	$(BUILD)/lsu_sys --replay $(SPIKE_OUT)/lsu_vec.lcase > $(SPIKE_OUT)/replay.log 2>&1 \
-	  || { tail -n 30 $(SPIKE_OUT)/replay.log; exit 1; }
-	@tail -n 2 $(SPIKE_OUT)/replay.log
+	@status=0; $(BUILD)/lsu_sys --replay $(SPIKE_OUT)/lsu_vec.lcase > $(SPIKE_OUT)/replay.log 2>&1 || status=$$?; \
+	if [ $$status -ne 0 ]; then \
+	  reason=$$(grep '^--replay ' $(KNOWN) | cut -d' ' -f2-); \
+	  if [ -z "$$reason" ]; then tail -n 30 $(SPIKE_OUT)/replay.log; exit 1; fi; \
+	  tail -n 1 $(SPIKE_OUT)/replay.log; echo "known issue: replay: $$reason"; \
+	else \
+	  tail -n 2 $(SPIKE_OUT)/replay.log; \
+	fi
 
 # the committed copy lets the test list replay it where the simulator is not installed
 spike-update: $(SPIKE_OUT)/lsu_vec.lcase

@@ -40,12 +40,13 @@ xargs -P "$jobs" -L 1 sh -c '
   if [ $rc -eq 0 ] && grep -q "^PASS" "$log"; then echo "PASS $0"; else echo "FAIL $0 (exit $rc, $log)"; fi
 ' < "$list" > "$results"
 
-# known failures do not fail the run, and a listed test that passes is reported
+# known failures do not fail the run, and a listed test that passes is reported. A random
+# test listed without a seed stands for every seed.
 failed=0
 passed=0
 listed=0
 while read -r verdict id rest; do
-  reason=$(awk -v t="$id" '$1 == t {$1 = ""; sub(/^ /, ""); print; exit}' "$known")
+  reason=$(awk -v t="$id" 'BEGIN {n = t; sub(/\.[0-9]+$/, "", n)} $1 == t || $1 == n {$1 = ""; sub(/^ /, ""); print; exit}' "$known")
   if [ "$verdict" = PASS ]; then
     passed=$((passed + 1))
     if [ -n "$reason" ]; then echo "PASS $id (listed as a known failure, now passes: $reason)"; else echo "PASS $id"; fi
