@@ -503,9 +503,10 @@ line.
      - the field indices the address generator must send: every active field,
        or the page leaders of a unit-stride form, below a wrapping field
    * - register bytes
-     - for a load, the value of every body byte of segments below the fault,
-       any value for body bytes at or above it, and no write to any other
-       byte
+     - for a load, the value of every body byte of fields below the fault,
+       and the old value of every other byte of the group. Above a response
+       error, a byte of a field that translates, passes the PMP and reads no
+       error line may also hold the value at its own address
    * - memory writes
      - for a store, every byte of every field below the fault, in field
        order, and the first part of a field whose second part is PMP-denied
@@ -518,6 +519,17 @@ Memory is sparse and byte-wide, and each byte holds a set of possible values,
 so a byte that a store may or may not have written is carried forward. A load
 checks each byte against the set, and the final memory is compared byte by
 byte.
+
+The register bytes follow a stricter rule than the interface specification,
+which lets a load write any value at or above its fault. An enabled byte of a
+register write may carry only data that the load read for that byte's own
+field, so the byte enables are cut at the lowest fault, counted by field index
+(segment × NF + field), and every byte of a field at or above it keeps its old
+value. The one exception is a row written before the fault became known, which
+can happen only when the fault is a response error on a lower line whose
+response came back after the row's own. Such a row may hold, in the bytes of
+fields above the error, the value at each field's own address. A byte of the
+faulting field, or of a field whose own address faults, is never enabled.
 
 Port models
 ~~~~~~~~~~~
@@ -546,7 +558,7 @@ Port models
    * - memory request, response
      - a data cache that accepts requests in order with back-pressure,
        answers loads after random latency in any order, posts stores, and
-       answers every load of an error line with an error
+       answers every load of an error line with an error and random data
    * - PMP
      - answers the range of the previous cycle from the deny ranges
    * - operand request, data
@@ -560,7 +572,10 @@ Checks
 
 Each completion record is compared with the model once every older operation
 in program order has been checked, so loads are checked against memory as it
-stood at their place in the program. The harness also checks, as the
+stood at their place in the program. Memory starts from random values, the old
+destination group of every load is random, and an error response carries
+random data, so data left in a slot's buffer by an earlier instruction differs
+from the values that the model allows. The harness also checks, as the
 transfers happen:
 
 - every valid and ready output, and ``ord_pending_o``, is low in reset, and
@@ -577,6 +592,14 @@ transfers happen:
   flight owns all its bytes), and no register write or beat of an
   instruction follows its completion record,
 - register writes touch body bytes only, each row at most once,
+- every enabled register byte holds the model's value for its field, or
+  keeps its old value as above. A byte above a response error may hold the
+  value at its own address only if its row's write was first offered no later
+  than the cycle in which the error response was taken. Loads that end with a
+  trap, a trim or a flush are held to this rule, and so are the writes that a
+  killed load made before its kill, which are compared with memory at the
+  load's place in the program. A wrong register byte is reported and the run
+  goes on, so that the cover points behind it are still reached,
 - no memory request reaches a PMP-denied byte, writes only bytes that a store
   in flight may write, and leaves only while the instruction's ordering
   input has been high,
@@ -639,6 +662,22 @@ operations, about a quarter of them scalar, and ``random_long`` holds 3,000. ``m
    * - ``random_long``
      - long programs with faults and rare kills, committed at acceptance on
        odd seeds
+   * - ``stale_fill``
+     - a load fills a slot's data buffer with a known pattern, three small
+       loads move the ring round, and a faulting load then takes the same tag
+       and is checked for every byte at or above its fault. The cases are a
+       page fault in a unit-stride load, a PMP deny in a segment load (NF 4),
+       a response error in a unit-stride load, each as a trap and as a
+       fault-only-first trim, a PMP deny in a strided load and a response
+       error in an unordered gather. Every fault lies in the middle of a row.
+       Each case prints the bytes at or above its fault that were written,
+       and how many of them hold the fill pattern
+   * - ``stale_late_request``
+     - a 512-byte unit-stride load, with 1-cycle memory, whose first or third
+       line returns an error while its higher lines are still requested.
+       The test counts the requests of higher lines sent in or after the cycle
+       in which the error response was taken, fails when there are none, and
+       checks that none of their bytes is written
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
@@ -817,7 +856,8 @@ dv/lsu_tb/run_tests.sh <jobs>`` runs every test, prints one PASS or FAIL line
 each and exits non-zero on a failure. A test named in
 ``dv/lsu_tb/known_failures.txt`` (one test and its reason a line) is reported
 as a known issue and does not fail the run, and a listed test that passes is
-reported as such. Random tests are named with their seed (``random_kill.3``).
+reported as such. Random tests are named with their seed (``random_kill.3``),
+and a random test listed without a seed stands for every seed.
 Setting ``LSU_TB_TRACE`` prints every transfer of a run.
 
 Load-store unit system testbench
@@ -864,7 +904,7 @@ Harness
      - a data cache that accepts requests in order, holds up to 32 loads,
        returns each line as it stood at acceptance after a fixed or random
        latency and in any order, writes stores at once, and answers loads of
-       error lines with ``err``
+       error lines with ``err`` and random data
    * - walker memory
      - reads and compare-and-swap on the same memory, answered in any order,
        with access errors on chosen PTE addresses
@@ -892,6 +932,11 @@ mapped with D clear. The harness also fails a run on any of these:
   data row requested twice,
 - a row written twice, after the completion record, for a store, or with a
   byte enabled outside the body,
+- an enabled register byte that breaks the rule of the load-store unit
+  model, with the same timing of response errors as in the block testbench.
+  A load that the core drops from the program (killed, or younger than a
+  trap) is checked against memory at its place in the program when the checks
+  reach it, and a write of it that arrives later is checked as it arrives,
 - a completion record or register write first offered after the kill of its
   instruction, or a second completion record,
 - a store beat before the store's commit,
@@ -917,7 +962,11 @@ resident and then again to measure it. A throughput is the stream's amount
 divided by the cycles from the first acceptance to the last completion record,
 both included. The data of both passes is checked like any other test. Each
 test prints ``target NAME measured FIGURE required FIGURE`` and fails when the
-figure is missed.
+figure is missed. The aligned unit-stride load tests also print a ``figure``
+line with the slot lifetime of the measured pass, which gives the median
+cycles from an instruction's acceptance to the transfer of its completion
+record, and to the next acceptance of its tag four instructions later, over
+the instructions that have such a successor in the pass.
 
 .. list-table::
    :header-rows: 1
@@ -988,6 +1037,10 @@ covers the page (by address, or all entries). The loads and store that follow
 must use the new frame, and the page map that the model uses is rebuilt from
 the rewritten table.
 
+``stale_fill`` runs the cases of the block testbench's test of the same name
+with Chaco-VTLB connected, the page fault coming from an unmapped page, and
+adds a response error on the third line of a 512-byte unit-stride load.
+
 Spike check
 ~~~~~~~~~~~
 
@@ -1010,7 +1063,9 @@ bytes outside the body (except the tail of a mask load, which is agnostic) and
 the final memory, besides the usual checks against the model. Spike gives no cause or
 tval for a trim, so only the outcome and the new ``vl`` are compared then.
 ``make -C dv/lsu_sys spike`` builds the program with the RISC-V cross
-compiler, runs Spike and replays the log. The case file is also kept in
+compiler, runs Spike and replays the log. When the replay fails and
+``dv/lsu_sys/known_failures.txt`` lists ``--replay``, the reason is printed as
+a known issue and the target does not fail. The case file is also kept in
 ``dv/tests/cases/lsu_vec.lcase``, and the test list replays it without Spike.
 
 Running
@@ -1018,6 +1073,6 @@ Running
 
 ``make -C dv/lsu_sys BUILD=<folder> VERILATOR=<simulator command> JOBS=<jobs>
 test`` builds the testbench and runs ``dv/lsu_sys/run_tests.sh``, which prints
-one PASS or FAIL line per test and the target lines, and exits non-zero on a
-failure. A test listed in ``dv/lsu_sys/known_failures.txt`` with its reason
+one PASS or FAIL line per test and the target and figure lines, and exits
+non-zero on a failure. A test listed in ``dv/lsu_sys/known_failures.txt`` with its reason
 is reported as a known issue and does not fail the run.
