@@ -297,13 +297,13 @@ Chaco-VTLB connected by the system testbench.
 | unordered indexed loads, eight elements in one line | at least 6 elements a cycle | 6.24 elements a cycle | `make test` (`lsu_sys`) |
 | load latency, idle unit, one register, 6-cycle memory | at most 26 cycles | 26 cycles | `make test` (`lsu_sys`) |
 | store latency, idle unit, after commit | at most 16 cycles | 15 cycles | `make test` (`lsu_sys`) |
-| tests | every test passes | the five unit testbenches pass; the block testbench passes 209 of its 213 runs and the system testbench 105 of its 107, and the others are known issues below | `make test` |
+| tests | every test passes | the five unit testbenches pass; the block testbench passes 63 of its 215 runs and the system testbench 36 of its 108, and the others are known issues below | `make test` |
 | lint and elaboration | clean | clean | `make lint`, `make elab` |
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +941.6 ps, no failing path, 413,321 cells with 59,217 registers, 57,110 um2, with the speed goal (see known issues) | `make synth-lsu` |
 | line and branch coverage | 90% | lines 100.0% (450 of 450), branches 99.9% (669 of 670), 6 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
 | formal proofs | at small sizes | the instruction queue proved unbounded by k-induction at depth 4 (one completion record per surviving instruction, the tag free rule, the first-beat hold, the lowest fault kept, a killed head freed within 3 cycles); its cover run reaches all 6 cover points | `make formal` |
 | mutants | 30, at most two waived | 25 rows, since 5 of the 30 drawn left the table with their lines (see known issues): 24 killed, 1 waived as equivalent (reason in the table) | `make mutants` |
-| Spike check | none | 1 program, 100 vector instructions of every form, masked and from vstart, 47 traps (33 page faults, 14 PMP access faults) and 3 trims: cause, tval, vstart, registers and memory equal | `make spike` |
+| Spike check | none | 1 program, 100 vector instructions of every form, masked and from vstart, 47 traps (33 page faults, 14 PMP access faults) and 3 trims: cause, tval, vstart, registers and memory equal, but the replay fails the register byte rule (see known issues) | `make spike` |
 | ordering protocol models | each run under five minutes | 5 runs, no error (12.4 million states in 51 s in the largest, 61 s in the longest); 12 variants, each with one rule removed, fail as expected | `make model` |
 
 The synthesis slack takes ideal clocks and estimates wires from fan-out. The
@@ -315,8 +315,10 @@ block was not placed and routed.
   aimed at it: unit-stride loads with a line-aligned base reach 52.68 bytes a
   cycle against at least 56 (`make test`, `lsu_sys`). An LMUL 8 load holds its
   tag from acceptance until its last register write and completion record,
-  about 37 cycles, and four tags cannot carry 512-byte loads at 56 bytes a
-  cycle with that lifetime. Memory issue still takes four registers from a
+  and four tags cannot carry 512-byte loads at 56 bytes a cycle with that
+  lifetime. In the measured pass the completion record is taken 35 cycles
+  after acceptance and the tag is accepted again after 36 (medians, the
+  `figure` lines of `make test`). Memory issue still takes four registers from a
   translation result to its request where the architecture gives two, which
   is the largest part left to remove. Stores meet the figure (60.01).
 - Four tests of the block testbench fail, and are listed in
@@ -343,12 +345,19 @@ block was not placed and routed.
   or finished instruction) are concurrent assertions checked in simulation.
 - Memory issue checks a load request against kills and faults in the cycle
   before it offers it, so a load request with bytes at or above a fault
-  reported in that same cycle can still be sent. Its data may land only in
-  bytes that the specification lets a faulting load write.
+  reported in that same cycle can still be sent. Its data must not be
+  written, and `stale_late_request` finds five such requests of each of its
+  two loads with their lines written.
 - A register row of a load that holds bytes at or above a reported fault is
   written with whatever its data buffer row held for the unloaded bytes,
-  which can be data of an earlier instruction. The vector specification
-  allows any value there, but the byte enables are not cut at the fault.
+  which can be data of an earlier instruction, and flushed or killed loads
+  write rows that they never loaded. The byte enables are not cut at the
+  fault. The load-store unit model requires those bytes to keep their old
+  value, so every test that faults or kills a load fails on it: 148 runs of
+  the block testbench (the fault and kill tests, `stale_fill` and
+  `stale_late_request`, and every seed of the random tests with faults) and
+  70 of the system testbench (`stale_fill`, the random tests and the Spike
+  case), listed in the two `known_failures.txt` files.
 - A denied line request is checked again one field part a cycle, up to 64
   cycles for 8-bit fields.
 - Killed loads queued behind a store that waits for its store data rows are
