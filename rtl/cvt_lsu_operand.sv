@@ -451,6 +451,14 @@ module cvt_lsu_operand
         op_busy_o[index_q[e].slot] = 1'b1;
       end
     end
+
+    // A retired slot stays busy while index registers are left to fetch, because the
+    // address generator drains every one of them before it takes the next instruction.
+    for (int s = 0; s < LsuSlots; s++) begin
+      if (slot_i[s].valid && !slot_i[s].killed && remain[OpIndex][s]) begin
+        op_busy_o[s] = 1'b1;
+      end
+    end
   end
 
 `ifndef SYNTHESIS
