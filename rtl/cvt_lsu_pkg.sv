@@ -31,6 +31,8 @@ package cvt_lsu_pkg;
   localparam int unsigned MaxLids = 32;
   localparam int unsigned LidW = 5;
   localparam int unsigned MaxParts = 8;
+  // memory issue counts the response buffer credits in five bits
+  localparam int unsigned MaxRspLines = 31;
   localparam int unsigned GrpOffW = 11;
   localparam int unsigned PmpCountW = 7;
   localparam int unsigned LsuCauseW = 4;

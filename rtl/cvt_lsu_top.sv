@@ -624,4 +624,18 @@ module cvt_lsu_top
   /* verilator lint_on SYNCASYNCNET */
 `endif
 
+  // configuration checks
+  if (Cfg.load_ids < 1 || Cfg.load_ids > MaxLids) begin : g_load_ids_check
+    $fatal(1, "cvt_lsu_top: load_ids is %0d and must be 1 to %0d", Cfg.load_ids, MaxLids);
+  end
+  if (Cfg.index_regs < 1) begin : g_index_regs_check
+    $fatal(1, "cvt_lsu_top: index_regs is %0d and must be at least 1", Cfg.index_regs);
+  end
+  if (Cfg.rsp_lines < 2 || Cfg.rsp_lines > MaxRspLines) begin : g_rsp_lines_check
+    $fatal(1, "cvt_lsu_top: rsp_lines is %0d and must be 2 to %0d", Cfg.rsp_lines, MaxRspLines);
+  end
+  if (Cfg.coalesce < 1 || Cfg.coalesce > MaxParts) begin : g_coalesce_check
+    $fatal(1, "cvt_lsu_top: coalesce is %0d and must be 1 to %0d", Cfg.coalesce, MaxParts);
+  end
+
 endmodule
