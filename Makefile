@@ -30,6 +30,13 @@ LSU_LIST := $(RTL_DIR)/cvt_lsu.f
 LSU_TOP := cvt_lsu_top
 LSU_LINT_WAIVERS := rtl/lint_lsu.vlt
 
+# load-store unit configurations beside the default and the build wrapper parameters of each
+LSU_CONFIGS := small medium
+LSU_PARAMS_small := LoadIds=8 IndexRegs=1 RspLines=2 Coalesce=1
+LSU_PARAMS_medium := LoadIds=16 IndexRegs=2 RspLines=4 Coalesce=4
+LSU_BUILD_TOP := cvt_lsu_build
+LSU_BUILD_WRAPPER := syn/cvt_lsu_build.sv
+
 # test lists
 #
 # Every name N in TEST_UNITS or TEST_TOP runs the command TEST_CMD_N from the
@@ -172,8 +179,8 @@ help:
 
 # lint
 
-lint: $(addprefix lint-,$(BUILDS)) lint-lsu
-	@echo "lint: $(words $(BUILDS)) builds and the load-store unit clean"
+lint: $(addprefix lint-,$(BUILDS)) lint-lsu $(addprefix lint-lsu-,$(LSU_CONFIGS))
+	@echo "lint: $(words $(BUILDS)) builds and $(words default $(LSU_CONFIGS)) load-store unit configurations clean"
 
 lint-lsu:
 	@mkdir -p $(CI_DIR)/lint
@@ -185,6 +192,18 @@ lint-lsu:
 	@$(SLANG) --top $(LSU_TOP) -Wextra -Werror --error-limit 0 -f $(SLANG_WAIVERS) -f $(LSU_LIST) \
 	  > $(CI_DIR)/lint/slang_lsu.log 2>&1 \
 	  || { cat $(CI_DIR)/lint/slang_lsu.log; exit 1; }
+
+lint-lsu-%:
+	@test -n "$(LSU_PARAMS_$*)" || { echo "lint-lsu-$*: no load-store unit configuration $*"; exit 1; }
+	@mkdir -p $(CI_DIR)/lint
+	@echo "lint lsu $* (verilator)"
+	@$(VERILATOR) --lint-only -Wall --top-module $(LSU_BUILD_TOP) $(addprefix -G,$(LSU_PARAMS_$*)) \
+	  $(LSU_LINT_WAIVERS) -f $(LSU_LIST) $(LSU_BUILD_WRAPPER) > $(CI_DIR)/lint/verilator_lsu_$*.log 2>&1 \
+	  || { cat $(CI_DIR)/lint/verilator_lsu_$*.log; exit 1; }
+	@echo "lint lsu $* (slang)"
+	@$(SLANG) --top $(LSU_BUILD_TOP) -Wextra -Werror --error-limit 0 $(addprefix -G ,$(LSU_PARAMS_$*)) \
+	  -f $(SLANG_WAIVERS) -f $(LSU_LIST) $(LSU_BUILD_WRAPPER) > $(CI_DIR)/lint/slang_lsu_$*.log 2>&1 \
+	  || { cat $(CI_DIR)/lint/slang_lsu_$*.log; exit 1; }
 
 lint-%:
 	@mkdir -p $(CI_DIR)/lint
