@@ -16,14 +16,22 @@ ELAB_RULES := --rules chip --no-latches
 
 .PHONY: elab synth synth-report pnr
 
-elab: $(addprefix elab-,$(BUILDS)) elab-lsu
-	@echo "elab: $(words $(BUILDS)) builds and the load-store unit clean"
+elab: $(addprefix elab-,$(BUILDS)) elab-lsu $(addprefix elab-lsu-,$(LSU_CONFIGS))
+	@echo "elab: $(words $(BUILDS)) builds and $(words default $(LSU_CONFIGS)) load-store unit configurations clean"
 
 elab-lsu:
 	@mkdir -p $(ELAB_DIR)
 	@echo "elab lsu"
 	@$(GATESYN) lint --top $(LSU_TOP) $(ELAB_RULES) -f $(LSU_LIST) > $(ELAB_DIR)/lsu.log 2>&1 \
 	  || { cat $(ELAB_DIR)/lsu.log; exit 1; }
+
+elab-lsu-%:
+	@test -n "$(LSU_PARAMS_$*)" || { echo "elab-lsu-$*: no load-store unit configuration $*"; exit 1; }
+	@mkdir -p $(ELAB_DIR)
+	@echo "elab lsu $*"
+	@$(GATESYN) lint --top $(LSU_BUILD_TOP) $(addprefix -G,$(LSU_PARAMS_$*)) $(ELAB_RULES) \
+	  -f $(LSU_LIST) $(LSU_BUILD_WRAPPER) > $(ELAB_DIR)/lsu_$*.log 2>&1 \
+	  || { cat $(ELAB_DIR)/lsu_$*.log; exit 1; }
 
 elab-default:
 	@mkdir -p $(ELAB_DIR)
