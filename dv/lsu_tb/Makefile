@@ -5,11 +5,14 @@ SOURCES := $(wildcard $(ROOT)/rtl/*.sv) $(ROOT)/rtl/cvt_lsu.f $(CHECKERS) $(ROOT
 TB_CPP  := $(wildcard $(ROOT)/dv/lsu_tb/*.cpp) $(ROOT)/dv/lsu_model/lsu_model.cpp
 TB_HDR  := $(wildcard $(ROOT)/dv/lsu_tb/*.h) $(ROOT)/dv/lsu_model/lsu_model.h
 JOBS    ?= 2
+# configuration as parameters of lsu_tb_top (LoadIds=8 IndexRegs=1), empty for the default
+PARAMS  ?=
 VERILATOR ?= verilator
 CXX     ?= g++
 
 VFLAGS := --cc --exe --build --assert -Wno-fatal -Wno-lint -Wno-style \
           --x-assign unique --x-initial unique --top-module lsu_tb_top \
+          -Werror-USERFATAL $(addprefix -G,$(PARAMS)) \
           -CFLAGS "-O1 -std=c++17 -I$(ROOT)/dv/lsu_model -I$(ROOT)/dv/lsu_tb" \
           -j $(JOBS)
 

@@ -1,9 +1,19 @@
 module lsu_tb_top
   import cvt_pkg::*;
   import cvt_lsu_pkg::*;
-(
+#(
+    parameter int unsigned LoadIds = LsuDefaultCfg.load_ids,
+    parameter int unsigned IndexRegs = LsuDefaultCfg.index_regs,
+    parameter int unsigned RspLines = LsuDefaultCfg.rsp_lines,
+    parameter int unsigned Coalesce = LsuDefaultCfg.coalesce
+) (
     input logic clk_i,
     input logic rst_ni,
+
+    output logic [31:0] cfg_load_ids_o,
+    output logic [31:0] cfg_index_regs_o,
+    output logic [31:0] cfg_rsp_lines_o,
+    output logic [31:0] cfg_coalesce_o,
 
     input  logic                    instr_valid_i,
     input  logic [             1:0] instr_form_i,
@@ -106,6 +116,18 @@ module lsu_tb_top
     input  logic [LsuSlots-1:0] ord_clear_i,
     output logic [LsuSlots-1:0] ord_pending_o
 );
+
+  localparam cvt_lsu_cfg_t TbCfg = '{
+      load_ids: LoadIds,
+      index_regs: IndexRegs,
+      rsp_lines: RspLines,
+      coalesce: Coalesce
+  };
+
+  assign cfg_load_ids_o   = TbCfg.load_ids;
+  assign cfg_index_regs_o = TbCfg.index_regs;
+  assign cfg_rsp_lines_o  = TbCfg.rsp_lines;
+  assign cfg_coalesce_o   = TbCfg.coalesce;
 
   localparam int unsigned IdxW = $bits(elem_idx_t);
   localparam int unsigned PaW_ = $bits(pa_t);
@@ -218,7 +240,9 @@ module lsu_tb_top
     pmp_store_o     = pmp.store;
   end
 
-  cvt_lsu_top u_lsu (
+  cvt_lsu_top #(
+      .Cfg(TbCfg)
+  ) u_lsu (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .instr_valid_i  (instr_valid_i),
