@@ -311,6 +311,7 @@ class Harness {
   unsigned elem_stall_ = 0;
 
   // data cache and PMP
+  unsigned load_ids_ = 0;
   std::vector<Load> loads_;
   bool rsp_valid_ = false;
   Load rsp_;

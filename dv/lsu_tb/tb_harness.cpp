@@ -143,6 +143,10 @@ Harness::Harness(const std::string &test_name, uint64_t seed)
   dut_->eval();
   dut_->rst_ni = 0;
   dut_->eval();
+
+  load_ids_ = dut_->cfg_load_ids_o;
+  std::printf("config load_ids %u index_regs %u rsp_lines %u coalesce %u\n", load_ids_, dut_->cfg_index_regs_o,
+              dut_->cfg_rsp_lines_o, dut_->cfg_coalesce_o);
 }
 
 Harness::~Harness() { dut_->final(); }
@@ -1385,6 +1389,8 @@ void Harness::mem_request(const Sample &s, bool fresh) {
       break;
     }
   }
+  if (s.mem_lid >= load_ids_)
+    fail(format("load identifier %u beyond the %u of the configuration", s.mem_lid, load_ids_));
   bool busy = rsp_valid_ && rsp_.lid == s.mem_lid;
   for (const Load &l : loads_) busy = busy || l.lid == s.mem_lid;
   if (busy) fail(format("load identifier %u reused while outstanding", s.mem_lid));
