@@ -13,19 +13,29 @@ for b in "$bin/lsu_tb" "$bin/model_check"; do
 done
 if [ ! -f "$known" ]; then echo "FAIL $known is missing"; exit 1; fi
 
+# LSU_TB_SEEDS caps the seeds of each random test, and LSU_TB_SKIP names tests left out
+cap=${LSU_TB_SEEDS:-0}
+seeds() {
+  if [ "$cap" -gt 0 ] && [ "$cap" -lt "$1" ]; then seq 1 "$cap"; else seq 1 "$1"; fi
+}
+
 # test ids: a directed test by name, a random one by name and seed
 {
   echo "model_check model_check 1"
   names=$("$bin/lsu_tb" list | awk '$1 !~ /^random/ {print $1}')
   [ -n "$names" ] || { echo "FAIL the testbench lists no test" >&2; exit 1; }
   for t in $names; do echo "$t $t 1"; done
-  for seed in $(seq 1 40); do echo "random.$seed random $seed"; done
-  for seed in $(seq 1 40); do echo "random_faults.$seed random_faults $seed"; done
-  for seed in $(seq 1 24); do echo "random_eager.$seed random_eager $seed"; done
-  for seed in $(seq 1 40); do echo "random_kill.$seed random_kill $seed"; done
-  for seed in $(seq 1 24); do echo "random_reset.$seed random_reset $seed"; done
-  for seed in $(seq 1 8); do echo "random_long.$seed random_long $seed"; done
+  for seed in $(seeds 40); do echo "random.$seed random $seed"; done
+  for seed in $(seeds 40); do echo "random_faults.$seed random_faults $seed"; done
+  for seed in $(seeds 24); do echo "random_eager.$seed random_eager $seed"; done
+  for seed in $(seeds 40); do echo "random_kill.$seed random_kill $seed"; done
+  for seed in $(seeds 24); do echo "random_reset.$seed random_reset $seed"; done
+  for seed in $(seeds 8); do echo "random_long.$seed random_long $seed"; done
 } > "$list" || exit 1
+if [ -n "${LSU_TB_SKIP:-}" ]; then
+  awk -v skip=" $LSU_TB_SKIP " 'index(skip, " " $2 " ") == 0' "$list" > "$list.kept" || exit 1
+  mv "$list.kept" "$list"
+fi
 
 # each line runs one test and prints one PASS or FAIL line
 export LSU_BIN="$bin" LSU_LOGS="$logs"
