@@ -393,7 +393,10 @@ that is not killed. A tval refetch from the queue has priority over index
 prefetch, and its register comes back on ``tval_rsp_*`` in request order.
 Data of a killed slot is dropped on arrival, and its FIFO entries are
 removed. ``op_busy_o[s]`` is high while an operand request of slot s is
-offered or its data is outstanding.
+offered or its data is outstanding, and while slot s is valid, not killed and
+has index registers left to fetch. The last term keeps a retired indexed slot
+from being freed before the address generator has drained every register of
+its index group.
 
 Instruction queue
 -----------------
@@ -493,7 +496,8 @@ Interfaces between units
    * - ``tval_rsp_valid_o``, ``tval_rsp_o``
      - refetched index register, in request order
    * - ``op_busy_o[s]``
-     - an operand request of slot s is offered or its data is outstanding
+     - an operand request of slot s is offered or its data is outstanding,
+       or live slot s has index registers left to fetch
 
 .. list-table:: Address generator outputs
    :header-rows: 1
