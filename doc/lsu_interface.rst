@@ -32,29 +32,95 @@ default to the package types (``lsu_instr_t``, ``lsu_cpl_t``,
 
 .. list-table:: ``cvt_lsu_cfg_t`` fields (default ``LsuDefaultCfg``)
    :header-rows: 1
-   :widths: 18 10 72
+   :widths: 16 10 12 62
 
    * - field
      - default
+     - range
      - meaning
    * - ``load_ids``
      - 32
+     - 1 to 32
      - load identifiers, and so the most loads outstanding at the memory
-       port, at most 32
+       port
    * - ``index_regs``
      - 4
-     - index registers fetched ahead of address generation, at least 1
+     - 1 or more
+     - index registers fetched ahead of address generation
    * - ``rsp_lines``
      - 8
-     - response buffer lines for unit-stride segment loads, at least 2
+     - 2 to 31
+     - response buffer lines for unit-stride segment loads
    * - ``coalesce``
      - 8
+     - 1 to 8
      - most fields of an unordered indexed instruction that one memory
-       request carries, 1 to 8
+       request carries
 
-Port widths do not change with ``Cfg``. A smaller configuration uses the low
-part of each field. The targets hold for the default configuration, and the
-sizes are reduced only for formal proofs.
+A field outside its range stops elaboration with a ``$fatal`` message from
+``cvt_lsu_top``. The fields size the block's tables and nothing else. Port
+widths, the number of slots and the sizes below are fixed, so a smaller
+configuration uses the low part of each field and leaves the rest unused.
+
+.. list-table:: Fixed sizes
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - package constant
+     - value
+     - what it fixes
+   * - ``MaxLids``, ``LidW``
+     - 32, 5 bits
+     - the upper bound of ``load_ids`` and the width of ``lid`` at the
+       memory port. A configuration with fewer identifiers uses only those
+       below ``load_ids``
+   * - ``MaxParts``
+     - 8
+     - the upper bound of ``coalesce``, and the part descriptors that every
+       internal memory request carries
+   * - ``MaxRspLines``
+     - 31
+     - the upper bound of ``rsp_lines``, set by the five-bit credit counter
+       of memory issue
+   * - ``LsuSlots``
+     - 4
+     - slots and tags, from ``NumTags`` of ``cvt_pkg``
+   * - ``VlenBits``, ``LineBytes``
+     - 512, 64
+     - the register and line widths of every data port
+
+The project builds and tests three configurations (Chaco-VTLB test plan,
+section Vector load-store unit). The build wrapper ``cvt_lsu_build`` sets the
+fields from the integer parameters ``LoadIds``, ``IndexRegs``, ``RspLines``
+and ``Coalesce``, and ``LSU_CONFIGS`` in the Makefile names the
+configurations beside the default.
+
+.. list-table:: Configurations
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - name
+     - ``load_ids``
+     - ``index_regs``
+     - ``rsp_lines``
+     - ``coalesce``
+   * - default
+     - 32
+     - 4
+     - 8
+     - 8
+   * - medium
+     - 16
+     - 2
+     - 4
+     - 4
+   * - small
+     - 8
+     - 1
+     - 2
+     - 1
+
+The performance targets hold for the default configuration only.
 
 Clock and ports
 ---------------

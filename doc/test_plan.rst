@@ -588,9 +588,10 @@ transfers happen:
 Tests
 ~~~~~
 
-Every directed test runs on seed 1. ``random``, ``random_faults`` and
-``random_kill`` run on seeds 1 to 40, ``random_eager`` and ``random_reset`` on
-seeds 1 to 24, and ``random_long`` on seeds 1 to 8. A random program holds 300
+In the default configuration every directed test runs on seed 1.
+``random``, ``random_faults`` and ``random_kill`` run on seeds 1 to 40,
+``random_eager`` and ``random_reset`` on seeds 1 to 24, and ``random_long`` on
+seeds 1 to 8. A random program holds 300
 operations, about a quarter of them scalar, and ``random_long`` holds 3,000. ``model_check`` checks the model alone against worked examples.
 
 .. list-table::
@@ -740,6 +741,48 @@ figure. They are a block-level check. The targets
 themselves are measured with Chaco-VTLB connected, which this testbench does
 not do.
 
+Configurations
+~~~~~~~~~~~~~~
+
+The testbench is built once for each configuration in the load-store unit
+interface specification (section Configuration), with the fields given as
+parameters of ``lsu_tb_top``. The harness reads them back from the wrapper,
+prints them in the first line of every log and fails any read whose load
+identifier is not below ``load_ids``. ``make lint`` and ``make elab`` check
+the same configurations through the build wrapper ``cvt_lsu_build``
+(``lint-lsu-medium``, ``lint-lsu-small``, ``elab-lsu-medium``,
+``elab-lsu-small``), beside ``lint-lsu`` and ``elab-lsu`` for the default. A
+field outside its range stops Verilator, slang and the elaboration check, and
+the testbench build, which turns Verilator's elaboration ``$fatal`` into an
+error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - configuration
+     - test in ``make test``
+     - runs
+   * - default
+     - ``lsu_tb``
+     - ``model_check``, every directed test and every random test on the
+       seeds above
+   * - medium, small
+     - ``lsu_tb_medium``, ``lsu_tb_small``
+     - every directed test on seed 1 except the rate tests, and every random
+       test on seed 1
+
+The rate tests (``l6_segment_unpack_rate``, ``l9_gather_index64_rate``,
+``l10_unit_rate_aligned``, ``l10_unit_rate_misaligned``,
+``l13_strided_rate_20``, ``l14_element_rate_lmul8`` and ``latency_idle``) are
+left out of the smaller configurations, because their figures are stated for
+the default. ``model_check`` does not depend on the configuration and runs
+once. ``dv/lsu_tb/known_failures.txt`` applies to every configuration. With
+eight load identifiers the cover point ``loads_outstanding_16`` cannot be
+reached, and the small configuration's cover summary lists it as not reached,
+which does not fail the run. Coverage is measured in the default
+configuration only.
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -810,11 +853,16 @@ Running
 ~~~~~~~
 
 ``dv/lsu_tb/lsu_tb.mk``, included after the flow include, adds the testbench
-to ``make test`` as ``lsu_tb``, and its target ``lsu-tb-test`` builds and runs
-it alone. ``make -C dv/lsu_tb BUILD=<folder> VERILATOR=<simulator command>``
-builds the testbench and the model check, and ``LSU_TB_BIN=<folder>
-dv/lsu_tb/run_tests.sh <jobs>`` runs every test, prints one PASS or FAIL line
-each and exits non-zero on a failure. A test named in
+to ``make test`` as ``lsu_tb`` for the default configuration and as
+``lsu_tb_medium`` and ``lsu_tb_small`` for the others, and its target
+``lsu-tb-test`` builds and runs the default alone. ``make -C dv/lsu_tb
+BUILD=<folder> VERILATOR=<simulator command>`` builds the testbench and the
+model check, and with ``PARAMS="LoadIds=8 IndexRegs=1 RspLines=2 Coalesce=1"``
+it builds that configuration. ``LSU_TB_BIN=<folder> dv/lsu_tb/run_tests.sh
+<jobs>`` runs every test, prints one PASS or FAIL line each and exits
+non-zero on a failure. ``LSU_TB_SEEDS=<n>`` runs each random test on seeds 1
+to n at most, and ``LSU_TB_SKIP="<tests>"`` leaves the named tests out, which
+is how the smaller configurations are run. A test named in
 ``dv/lsu_tb/known_failures.txt`` (one test and its reason a line) is reported
 as a known issue and does not fail the run, and a listed test that passes is
 reported as such. Random tests are named with their seed (``random_kill.3``).
