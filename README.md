@@ -297,7 +297,7 @@ Chaco-VTLB connected by the system testbench.
 | unordered indexed loads, eight elements in one line | at least 6 elements a cycle | 6.24 elements a cycle | `make test` (`lsu_sys`) |
 | load latency, idle unit, one register, 6-cycle memory | at most 26 cycles | 26 cycles | `make test` (`lsu_sys`) |
 | store latency, idle unit, after commit | at most 16 cycles | 15 cycles | `make test` (`lsu_sys`) |
-| tests | every test passes | the five unit testbenches pass; the block testbench passes 209 of its 213 runs and the system testbench 105 of its 107, and the others are known issues below | `make test` |
+| tests | every test passes | the five unit testbenches pass; the block testbench passes 209 of its 213 runs, and 35 of 35 in each of the medium and small configurations, and the system testbench 105 of its 107, and the others are known issues below | `make test` |
 | lint and elaboration | clean | clean | `make lint`, `make elab` |
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +941.6 ps, no failing path, 413,321 cells with 59,217 registers, 57,110 um2, with the speed goal (see known issues) | `make synth-lsu` |
 | line and branch coverage | 90% | lines 100.0% (450 of 450), branches 99.9% (669 of 670), 6 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
@@ -371,7 +371,9 @@ block was not placed and routed.
   a retired head freed in the cycle its record is taken) changed the
   architecture after its review and have had no review of their own against
   the documents. They are checked by every test and by the queue proof.
-- Only the default configuration of `cvt_lsu_cfg_t` is simulated. The system
+- Beside the default, only the medium and small configurations of
+  `cvt_lsu_cfg_t` are simulated, in the block testbench alone, with its
+  directed tests and one seed of each random test but no rate test. The system
   testbench has no scalar core (the block testbench checks the hold rule),
   and its page tables change only while the block is idle. The Spike program
   has no 2 MiB pages, no U-mode, no response errors and no misaligned
