@@ -2,10 +2,10 @@ module lsu_tb_top
   import cvt_pkg::*;
   import cvt_lsu_pkg::*;
 #(
-    parameter int unsigned LoadIds = LsuDefaultCfg.load_ids,
+    parameter int unsigned LoadIds   = LsuDefaultCfg.load_ids,
     parameter int unsigned IndexRegs = LsuDefaultCfg.index_regs,
-    parameter int unsigned RspLines = LsuDefaultCfg.rsp_lines,
-    parameter int unsigned Coalesce = LsuDefaultCfg.coalesce
+    parameter int unsigned RspLines  = LsuDefaultCfg.rsp_lines,
+    parameter int unsigned Coalesce  = LsuDefaultCfg.coalesce
 ) (
     input logic clk_i,
     input logic rst_ni,
