@@ -373,7 +373,9 @@ block was not placed and routed.
   a retired head freed in the cycle its record is taken) changed the
   architecture after its review and have had no review of their own against
   the documents. They are checked by every test and by the queue proof.
-- Only the default configuration of `cvt_lsu_cfg_t` is simulated. The system
+- Beside the default, only the medium and small configurations of
+  `cvt_lsu_cfg_t` are simulated, in the block testbench alone, with its
+  directed tests and one seed of each random test but no rate test. The system
   testbench has no scalar core (the block testbench checks the hold rule),
   and its page tables change only while the block is idle. The Spike
   programs have no response errors and no misaligned elements, which Spike
