@@ -82,6 +82,10 @@ module cvt_lsu_queue_props
   tag_mask_t rec_q;
   logic      held_q;
   lsu_cpl_t  held_cpl_q;
+  logic      freed_q;
+  tag_t      freed_slot_q;
+  logic      alloc_pulse_q;
+  tag_t      alloc_tag_q;
   tag_mask_t kill_hit;
   logic      full;
   tag_mask_t ring_span;
@@ -114,7 +118,15 @@ module cvt_lsu_queue_props
       rec_q <= '0;
       held_q <= 1'b0;
       held_cpl_q <= '0;
+      freed_q <= 1'b0;
+      freed_slot_q <= '0;
+      alloc_pulse_q <= 1'b0;
+      alloc_tag_q <= '0;
     end else begin
+      freed_q <= free_valid_o;
+      freed_slot_q <= free_slot_o;
+      alloc_pulse_q <= instr_fire;
+      alloc_tag_q <= instr_tag_o;
       killed_q <= killed_q | kill_hit;
       if (cpl_valid_o) offered_q[cpl.tag] <= 1'b1;
       if (cpl_fire) retired_q[cpl.tag] <= 1'b1;
@@ -226,6 +238,7 @@ module cvt_lsu_queue_props
   logic      free_bound;
   logic      ring_state;
   logic      tval_live;
+  logic      slot_clean;
 
   assign cpl_new = cpl_valid_o && !held_q;
 
@@ -278,6 +291,19 @@ module cvt_lsu_queue_props
       end
     end
     tval_live = !tval_busy || (alloc_q[tval_slot] && (killed_q[tval_slot] || slot_pending[tval_slot]));
+
+    // nothing of a commit, kill or fault in the free cycle stays with the slot, and a kill
+    // in the allocation cycle may already name the new instruction
+    slot_clean = 1'b1;
+    if (freed_q) begin
+      slot_clean = slot_clean && !slot_o[freed_slot_q].valid && !slot_o[freed_slot_q].committed &&
+          !slot_o[freed_slot_q].killed && !slot_o[freed_slot_q].stop &&
+          !slot_o[freed_slot_q].fault;
+    end
+    if (alloc_pulse_q) begin
+      slot_clean = slot_clean && !slot_o[alloc_tag_q].committed && !slot_o[alloc_tag_q].killed &&
+          (!slot_o[alloc_tag_q].stop || kill_valid_i) && !slot_o[alloc_tag_q].fault;
+    end
   end
 
 `ifdef FORMAL
@@ -311,6 +337,8 @@ module cvt_lsu_queue_props
   assert property (@(posedge clk_i) !rst_ni || ring_state);
   tval_live_a :
   assert property (@(posedge clk_i) !rst_ni || tval_live);
+  slot_clean_a :
+  assert property (@(posedge clk_i) !rst_ni || slot_clean);
 `else
   alloc_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -371,6 +399,9 @@ module cvt_lsu_queue_props
 
   tval_live_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni) tval_live);
+
+  slot_clean_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) slot_clean);
 `endif
 
 endmodule

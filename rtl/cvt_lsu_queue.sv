@@ -36,6 +36,7 @@ module cvt_lsu_queue
     output tag_t                     alloc_slot_o,
     output logic                     free_valid_o,
     output tag_t                     free_slot_o,
+    output tag_t                     head_o,
     output lsu_slot_t [LsuSlots-1:0] slot_o,
     output instr_t    [LsuSlots-1:0] slot_instr_o,
     output logic                     first_hold_o,
@@ -359,6 +360,7 @@ module cvt_lsu_queue
 
   assign free_valid_o = free_fire;
   assign free_slot_o = head_q;
+  assign head_o = head_q;
 
   // slot next state
   always_comb begin
@@ -422,8 +424,15 @@ module cvt_lsu_queue
       end
     end
 
+    // A commit, kill or fault report in the cycle the head is freed belongs to its
+    // instruction, so none of it is kept for the slot's next one.
     if (free_fire) begin
       valid_d[head_q] = 1'b0;
+      committed_d[head_q] = 1'b0;
+      killed_d[head_q] = 1'b0;
+      stop_d[head_q] = 1'b0;
+      fault_d[head_q] = 1'b0;
+      pending_d[head_q] = 1'b0;
     end
 
     if (instr_fire) begin
@@ -624,6 +633,13 @@ module cvt_lsu_queue
   a_cpl_ordering_low :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cpl_valid_o |-> !ord_pending_o[cpl_tag]);
 
+  // a new instruction starts with its slot clean
+  a_slot_clean :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_valid_o |-> !committed_q[alloc_slot_o] && !killed_q[alloc_slot_o] &&
+      !stop_q[alloc_slot_o] && !fault_q[alloc_slot_o] && !retired_q[alloc_slot_o] &&
+      !cpl_sent_q[alloc_slot_o] && !rec_q[alloc_slot_o]);
+
   // free rule
   a_free_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -649,7 +665,7 @@ module cvt_lsu_queue
 
     a_fault_lowers :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_q[s] && fault_q[s] && !(instr_fire && tail_q == tag_t'(s)) |=>
+        valid_q[s] && fault_q[s] && !(free_fire && head_q == tag_t'(s)) |=>
         fault_q[s] && fault_info_q[s].key <= $past(
         fault_info_q[s].key
     ));

@@ -751,6 +751,114 @@ module tb_lsu_queue;
     wait_free(tags[1], "kill at record");
   endtask
 
+  // A commit or a kill in the cycle a record is taken acts on the retiring instruction
+  // only, a kill naming it still kills the younger one, and the slot's next instruction
+  // starts clean.
+  task automatic test_take_cycle();
+    tag_t tags  [2];
+    tag_t other;
+    do_reset();
+    for (int variant = 0; variant < 2; variant++) begin
+      string name;
+      name = variant == 0 ? "commit at take" : "kill at take";
+      accept(make_instr(FormUnit, 1'b0, 1'b0, 0, 3, 3, 64, 64'h8000), tags[0]);
+      accept(make_instr(FormUnit, 1'b0, 1'b0, 0, 3, 3, 64, 64'h8200), tags[1]);
+      ld_idle[tags[0]] = 1'b0;
+      ld_idle[tags[1]] = 1'b0;
+      pass_record(tags[0], OutcomeComplete, CauseNone, '0, '0);
+      step();
+      pass_record(tags[1], OutcomeComplete, CauseNone, '0, '0);
+      cpl_ready = 1'b0;
+      ld_idle[tags[0]] = 1'b1;
+      step(2);
+      check(cpl_valid && cpl.tag == tags[0], $sformatf("%s: record held", name));
+      cpl_ready = 1'b1;
+      if (variant == 0) begin
+        commit_valid = 1'b1;
+        commit_tag   = tags[0];
+      end else begin
+        kill_valid = 1'b1;
+        kill_tag   = tags[0];
+      end
+      @(negedge clk);
+      check(free_valid && free_slot == tags[0] && cpl_valid && cpl.tag == tags[0], $sformatf(
+            "%s: record taken and slot freed in one cycle", name));
+      step();
+      check(
+          !slot[tags[0]].valid && !slot[tags[0]].committed && !slot[tags[0]].killed &&
+              !slot[tags[0]].stop && !slot[tags[0]].fault,
+          $sformatf("%s: freed slot keeps nothing of the commit or kill", name));
+      check(slot[tags[1]].killed == (variant == 1) && !slot[tags[1]].committed, $sformatf(
+            "%s: younger slot killed by the kill only", name));
+      expect_cpl(tags[0], OutcomeComplete, LsuCauseNone, '0, 0, name);
+      ld_idle[tags[1]] = 1'b1;
+      if (variant == 0) begin
+        expect_cpl(tags[1], OutcomeComplete, LsuCauseNone, '0, 0, name);
+      end
+      wait_free(tags[1], name);
+      check(cpl_log.size() == 0, $sformatf("%s: no other record", name));
+
+      // the ring comes round to the freed slot again
+      other = tags[1];
+      while (instr_tag != tags[0]) begin
+        accept(make_instr(FormUnit, 1'b0, 1'b0, 0, 0, 0, 8, 64'h8400), other);
+        pass_record(other, OutcomeComplete, CauseNone, '0, '0);
+        step();
+        expect_cpl(other, OutcomeComplete, LsuCauseNone, '0, 0, name);
+        wait_free(other, name);
+      end
+      accept(make_instr(FormUnit, 1'b0, 1'b0, 0, 3, 3, 64, 64'h8600), other);
+      check(
+          other == tags[0] && !slot[other].committed && !slot[other].killed &&
+              !slot[other].stop && !slot[other].fault,
+          $sformatf("%s: slot reused clean", name));
+      pass_record(other, OutcomeComplete, CauseNone, '0, '0);
+      step();
+      expect_cpl(other, OutcomeComplete, LsuCauseNone, '0, 0, $sformatf("%s, reused", name));
+      wait_free(other, name);
+    end
+  endtask
+
+  // A kill in the cycle the last register write is offered and not taken: the write is
+  // taken in the next cycle, and no record is offered for the killed slot. Then a held
+  // record keeps the port while an older slot becomes ready.
+  task automatic test_kill_last_write();
+    tag_t tags[2];
+    do_reset();
+    accept(make_instr(FormUnit, 1'b0, 1'b0, 0, 3, 3, 64, 64'h9000), tags[0]);
+    ld_idle[tags[0]] = 1'b0;
+    pass_record(tags[0], OutcomeComplete, CauseNone, '0, '0);
+    step(2);
+    kill_valid = 1'b1;
+    kill_tag   = tags[0];
+    @(negedge clk);
+    check(!cpl_valid, "kill at last write: no record while the write is held");
+    step();
+    ld_idle[tags[0]] = 1'b1;
+    @(negedge clk);
+    check(!cpl_valid, "kill at last write: no record when the write is taken");
+    wait_free(tags[0], "kill at last write");
+    check(cpl_log.size() == 0, "kill at last write: no record of the killed slot");
+
+    accept(make_instr(FormUnit, 1'b0, 1'b0, 0, 3, 3, 64, 64'h9200), tags[0]);
+    accept(make_instr(FormUnit, 1'b0, 1'b0, 0, 3, 3, 64, 64'h9400), tags[1]);
+    ld_idle[tags[0]] = 1'b0;
+    ld_idle[tags[1]] = 1'b1;
+    cpl_ready = 1'b0;
+    pass_record(tags[1], OutcomeComplete, CauseNone, '0, '0);
+    step();
+    pass_record(tags[0], OutcomeComplete, CauseNone, '0, '0);
+    step(2);
+    check(cpl_valid && cpl.tag == tags[1], "held record: younger record offered");
+    ld_idle[tags[0]] = 1'b1;
+    step(3);
+    check(cpl_valid && cpl.tag == tags[1], "held record: kept while the older slot is ready");
+    cpl_ready = 1'b1;
+    expect_cpl(tags[1], OutcomeComplete, LsuCauseNone, '0, 0, "held record, younger");
+    expect_cpl(tags[0], OutcomeComplete, LsuCauseNone, '0, 0, "held record, older");
+    wait_free(tags[1], "held record");
+  endtask
+
   task automatic test_reset();
     tag_t tag;
     do_reset();
@@ -1206,6 +1314,8 @@ module tb_lsu_queue;
     if (test == "all" || test == "tval") test_tval();
     if (test == "all" || test == "free_order") test_free_order();
     if (test == "all" || test == "reset") test_reset();
+    if (test == "all" || test == "take_cycle") test_take_cycle();
+    if (test == "all" || test == "kill_last_write") test_kill_last_write();
     if (test == "all" || test == "random") begin
       random_on = 1'b1;
       test_random(400);
