@@ -12,6 +12,7 @@ module cvt_lsu_load
 
     input logic                     alloc_valid_i,
     input tag_t                     alloc_slot_i,
+    input tag_t                     head_i,
     input lsu_slot_t [LsuSlots-1:0] slot_i,
     input instr_t    [LsuSlots-1:0] slot_instr_i,
     input vreg_t     [LsuSlots-1:0] mask_i,
@@ -21,13 +22,15 @@ module cvt_lsu_load
     input  mem_rsp_t mem_rsp_i,
     output logic     mem_rsp_ready_o,
 
-    input  logic                    lid_wr_valid_i,
-    input  lsu_req_t                lid_wr_i,
-    output logic     [ MaxLids-1:0] lid_free_o,
-    output logic     [         1:0] seg_credit_ret_o,
-    input  rows_t    [LsuSlots-1:0] rows_closed_i,
-    input  logic                    lid_drop_valid_i,
-    input  lid_t                    lid_drop_i,
+    input  logic                     lid_wr_valid_i,
+    input  lsu_req_t                 lid_wr_i,
+    output logic      [ MaxLids-1:0] lid_free_o,
+    output logic      [         1:0] seg_credit_ret_o,
+    input  rows_t     [LsuSlots-1:0] rows_closed_i,
+    input  logic                     lid_drop_valid_i,
+    input  lid_t                     lid_drop_i,
+    input  tag_mask_t                limit_valid_i,
+    input  evl_t      [LsuSlots-1:0] limit_k_i,
 
     output logic     [NumBanks-1:0] buf_wr_en_o,
     output tag_t     [NumBanks-1:0] buf_wr_slot_o,
@@ -119,14 +122,19 @@ module cvt_lsu_load
   end
 
   // response queue with a registered ready
+  //
+  // A response that finds the queue empty goes to the unpack in the cycle it is taken, and
+  // is stored only when the unpack does not take it.
   rsp_entry_t [1:0] rsp_q;
   logic       [1:0] rsp_valid_q;
   logic             rsp_ready_q;
   logic             rsp_accept;
   logic             rsp_pop;
+  rsp_entry_t       incoming;
 
   assign mem_rsp_ready_o = rsp_ready_q;
   assign rsp_accept = mem_rsp_valid_i && rsp_ready_q;
+  assign incoming = '{lid: mem_rsp_i.lid, data: mem_rsp_i.data, err: mem_rsp_i.err};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -135,11 +143,11 @@ module cvt_lsu_load
     end else begin
       logic [1:0] valid;
       valid = rsp_valid_q;
-      if (rsp_pop) begin
-        valid = {1'b0, valid[1]};
-      end
       if (rsp_accept) begin
         valid = {valid[0], 1'b1};
+      end
+      if (rsp_pop) begin
+        valid = {1'b0, valid[1]};
       end
       rsp_valid_q <= valid;
       rsp_ready_q <= !valid[1];
@@ -147,11 +155,9 @@ module cvt_lsu_load
   end
 
   always_ff @(posedge clk_i) begin
-    rsp_entry_t incoming;
-    incoming = '{lid: mem_rsp_i.lid, data: mem_rsp_i.data, err: mem_rsp_i.err};
     if (rsp_pop && rsp_valid_q[1]) begin
       rsp_q[0] <= rsp_q[1];
-    end else if (rsp_accept && (rsp_pop || !rsp_valid_q[0])) begin
+    end else if (rsp_accept && (rsp_pop == rsp_valid_q[0])) begin
       rsp_q[0] <= incoming;
     end
     if (rsp_accept && rsp_valid_q[0] && !rsp_pop) begin
@@ -168,8 +174,8 @@ module cvt_lsu_load
   logic       head_direct;
   logic       direct_grant;
 
-  assign head = rsp_q[0];
-  assign head_valid = rsp_valid_q[0];
+  assign head = rsp_valid_q[0] ? rsp_q[0] : incoming;
+  assign head_valid = rsp_valid_q[0] || rsp_accept;
   assign head_entry = lid_tab_q[head.lid];
   assign head_killed = slot_i[head_entry.slot].killed;
   assign head_seg = head_entry.kind == ReqSeg;
@@ -473,8 +479,9 @@ module cvt_lsu_load
   );
 
   // outstanding requests per slot and per row, from the identifier write until the
-  // request's step is taken or it is dropped. A step writes the buffer at the end of the
-  // next cycle, and a register write reads it no earlier than the cycle after that.
+  // request's data is in the buffer or it is dropped. A step writes the buffer at the end
+  // of the next cycle, so its count is taken off then, and a register write may read the
+  // row from the cycle after.
   localparam int unsigned DecSources = 4;
 
   logic  [DecSources-1:0] dec_valid_src;
@@ -482,13 +489,28 @@ module cvt_lsu_load
   rows_t [DecSources-1:0] dec_rows_src;
   logic                   head_drop;
   logic                   lid_drop_now;
+  logic                   written_valid_q;
+  tag_t                   written_slot_q;
+  rows_t                  written_rows_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      written_valid_q <= 1'b0;
+      written_slot_q  <= '0;
+      written_rows_q  <= '0;
+    end else begin
+      written_valid_q <= step_valid && step_dec;
+      written_slot_q  <= step_slot;
+      written_rows_q  <= step_rows;
+    end
+  end
 
   assign head_drop = rsp_pop && !head_seg && !direct_grant;
   assign lid_drop_now = lid_drop_valid_i && drop_entry.kind != ReqSeg;
 
-  assign dec_valid_src = {lid_drop_now, seg_skip, head_drop, step_valid && step_dec};
-  assign dec_slot_src = {drop_entry.slot, line_ctl.slot, head_entry.slot, step_slot};
-  assign dec_rows_src = {drop_entry.rows, line_ctl.rows, head_entry.rows, step_rows};
+  assign dec_valid_src = {lid_drop_now, seg_skip, head_drop, written_valid_q};
+  assign dec_slot_src = {drop_entry.slot, line_ctl.slot, head_entry.slot, written_slot_q};
+  assign dec_rows_src = {drop_entry.rows, line_ctl.rows, head_entry.rows, written_rows_q};
 
   count_t [LsuSlots-1:0]                req_count_q;
   count_t [LsuSlots-1:0][GroupRegs-1:0] row_count_q;
@@ -538,6 +560,30 @@ module cvt_lsu_load
     end
   end
 
+  // lowest response error of each slot, for the register write cut
+  //
+  // The queue learns the error a cycle after the count of its rows falls, which is when
+  // a register write may first read them, so the load path keeps its own copy.
+  tag_mask_t                err_valid_q;
+  elem_idx_t [LsuSlots-1:0] err_k_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_valid_q <= '0;
+      err_k_q     <= '0;
+    end else begin
+      for (int s = 0; s < LsuSlots; s++) begin
+        if (alloc_valid_i && alloc_slot_i == tag_t'(s)) begin
+          err_valid_q[s] <= 1'b0;
+        end else if (rsp_pop && head.err && head_entry.slot == tag_t'(s) &&
+                     (!err_valid_q[s] || head_entry.first_k < err_k_q[s])) begin
+          err_valid_q[s] <= 1'b1;
+          err_k_q[s]     <= head_entry.first_k;
+        end
+      end
+    end
+  end
+
   // register writes
   tag_mask_t rf_busy;
   tag_mask_t rows_todo;
@@ -546,25 +592,30 @@ module cvt_lsu_load
       .instr_t(instr_t),
       .rfwr_t (rfwr_t)
   ) u_rfwr (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .alloc_valid_i(alloc_valid_i),
-      .alloc_slot_i (alloc_slot_i),
-      .slot_i       (slot_i),
-      .slot_instr_i (slot_instr_i),
-      .mask_i       (mask_i),
-      .mask_valid_i (mask_valid_i),
-      .rows_closed_i(rows_closed_i),
-      .rows_busy_i  (rows_busy),
-      .buf_rd_en_o  (buf_rd_en_o),
-      .buf_rd_slot_o(buf_rd_slot_o),
-      .buf_rd_row_o (buf_rd_row_o),
-      .buf_rd_data_i(buf_rd_data_i),
-      .rfwr_valid_o (rfwr_valid_o),
-      .rfwr_o       (rfwr_o),
-      .rfwr_ready_i (rfwr_ready_i),
-      .rf_busy_o    (rf_busy),
-      .rows_todo_o  (rows_todo)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (alloc_valid_i),
+      .alloc_slot_i     (alloc_slot_i),
+      .head_i           (head_i),
+      .slot_i           (slot_i),
+      .slot_instr_i     (slot_instr_i),
+      .mask_i           (mask_i),
+      .mask_valid_i     (mask_valid_i),
+      .rows_closed_i    (rows_closed_i),
+      .rows_busy_i      (rows_busy),
+      .limit_valid_i    (limit_valid_i),
+      .limit_k_i        (limit_k_i),
+      .err_limit_valid_i(err_valid_q),
+      .err_limit_k_i    (err_k_q),
+      .buf_rd_en_o      (buf_rd_en_o),
+      .buf_rd_slot_o    (buf_rd_slot_o),
+      .buf_rd_row_o     (buf_rd_row_o),
+      .buf_rd_data_i    (buf_rd_data_i),
+      .rfwr_valid_o     (rfwr_valid_o),
+      .rfwr_o           (rfwr_o),
+      .rfwr_ready_i     (rfwr_ready_i),
+      .rf_busy_o        (rf_busy),
+      .rows_todo_o      (rows_todo)
   );
 
   always_comb begin

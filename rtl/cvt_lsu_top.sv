@@ -78,6 +78,7 @@ module cvt_lsu_top
   tag_t                      alloc_slot;
   logic                      free_valid;
   tag_t                      free_slot;
+  tag_t                      head;
   lsu_slot_t  [LsuSlots-1:0] slot;
   instr_t     [LsuSlots-1:0] slot_instr;
   logic                      first_hold;
@@ -124,6 +125,8 @@ module cvt_lsu_top
   logic       [ MaxLids-1:0] lid_free;
   logic       [         1:0] seg_credit_ret;
   rows_t      [LsuSlots-1:0] rows_closed;
+  tag_mask_t                 iss_limit_valid;
+  evl_t       [LsuSlots-1:0] iss_limit_k;
 
   // store path
   tag_mask_t                 st_busy;
@@ -173,6 +176,7 @@ module cvt_lsu_top
       .alloc_slot_o     (alloc_slot),
       .free_valid_o     (free_valid),
       .free_slot_o      (free_slot),
+      .head_o           (head),
       .slot_o           (slot),
       .slot_instr_o     (slot_instr),
       .first_hold_o     (first_hold),
@@ -303,6 +307,9 @@ module cvt_lsu_top
       .iss_fault_o      (iss_fault)
   );
 
+  assign iss_limit_valid = '0;
+  assign iss_limit_k = '0;
+
   cvt_lsu_store #(
       .Cfg      (Cfg),
       .instr_t  (instr_t),
@@ -337,6 +344,7 @@ module cvt_lsu_top
       .rst_ni          (rst_ni),
       .alloc_valid_i   (alloc_valid),
       .alloc_slot_i    (alloc_slot),
+      .head_i          (head),
       .slot_i          (slot),
       .slot_instr_i    (slot_instr),
       .mask_i          (mask),
@@ -351,6 +359,8 @@ module cvt_lsu_top
       .rows_closed_i   (rows_closed),
       .lid_drop_valid_i(lid_drop_valid),
       .lid_drop_i      (lid_drop),
+      .limit_valid_i   (iss_limit_valid),
+      .limit_k_i       (iss_limit_k),
       .buf_wr_en_o     (ld_wr_en),
       .buf_wr_slot_o   (ld_wr_slot),
       .buf_wr_data_o   (ld_wr_data),

@@ -24,6 +24,9 @@ module tb_lsu_load;
 
   logic                        alloc_valid;
   tag_t                        alloc_slot;
+  tag_t                        head_slot;
+  tag_mask_t                   iss_limit_valid;
+  evl_t         [LsuSlots-1:0] iss_limit_k;
   lsu_slot_t    [LsuSlots-1:0] slot;
   lsu_instr_t   [LsuSlots-1:0] slot_instr;
   vreg_t        [LsuSlots-1:0] mask;
@@ -60,6 +63,7 @@ module tb_lsu_load;
       .rst_ni          (rst_n),
       .alloc_valid_i   (alloc_valid),
       .alloc_slot_i    (alloc_slot),
+      .head_i          (head_slot),
       .slot_i          (slot),
       .slot_instr_i    (slot_instr),
       .mask_i          (mask),
@@ -74,6 +78,8 @@ module tb_lsu_load;
       .rows_closed_i   (rows_closed),
       .lid_drop_valid_i(lid_drop_valid),
       .lid_drop_i      (lid_drop),
+      .limit_valid_i   (iss_limit_valid),
+      .limit_k_i       (iss_limit_k),
       .buf_wr_en_o     (buf_wr_en),
       .buf_wr_slot_o   (buf_wr_slot),
       .buf_wr_data_o   (buf_wr_data),
@@ -126,7 +132,7 @@ module tb_lsu_load;
 
   logic      [7:0] exp_data  [LsuSlots] [GroupRegs] [VlenBytes];
   bit              exp_be    [LsuSlots] [GroupRegs] [VlenBytes];
-  bit              dont_care [LsuSlots] [GroupRegs] [VlenBytes];
+  int              exp_k     [LsuSlots] [GroupRegs] [VlenBytes];
   bit              row_done  [LsuSlots] [GroupRegs];
   int              rf_writes;
   int              errors;
@@ -161,7 +167,7 @@ module tb_lsu_load;
       row_done[s][r] = 0;
       for (int b = 0; b < VlenBytes; b++) begin
         exp_be[s][r][b] = 0;
-        dont_care[s][r][b] = 0;
+        exp_k[s][r][b] = -1;
         exp_data[s][r][b] = 'x;
       end
     end
@@ -174,6 +180,7 @@ module tb_lsu_load;
             row = f * (1 << t.instr.emul) + (i * bytes_of(t.instr)) / 64;
             pos = (i * bytes_of(t.instr)) % 64 + b;
             exp_be[s][row][pos] = 1;
+            exp_k[s][row][pos] = i * nf_of(t.instr) + f;
             exp_data[s][row][pos] = mem_byte(field_addr(t, i, f) + 64'(b));
           end
         end
@@ -350,6 +357,7 @@ module tb_lsu_load;
   bit        err_seen       [LsuSlots];
   int        rfwr_ready_pct;
   int        rsp_pct;
+  bit        rsp_hold       [    Lids];
   int        issue_pct;
   bit        shuffle;
   int        cycle;
@@ -422,7 +430,8 @@ module tb_lsu_load;
       pick = -1;
       seen = 0;
       for (int l = 0; l < Lids; l++) begin
-        if (lid_busy[l] && flight_age[l] > 2 && !(rsp_lid == l && mem_rsp_valid)) begin
+        if (lid_busy[l] && flight_age[l] > 2 && !(rsp_lid == l && mem_rsp_valid) &&
+            !rsp_hold[l]) begin
           seen++;
           if (pick < 0 || (shuffle && ($urandom % seen) == 0) ||
               (!shuffle && flight_age[l] > flight_age[pick])) begin
@@ -479,9 +488,56 @@ module tb_lsu_load;
              $signed(ins.stride));
   endfunction
 
+  // lowest fault the load path is told of, or the response error the model planted
+  function automatic int cut_k(int s);
+    int k;
+    k = 1 << 20;
+    if (err_k[s] >= 0 && err_k[s] < k) begin
+      k = err_k[s];
+    end
+    if (slot[s].fault && int'(slot[s].fault_k) < k) begin
+      k = int'(slot[s].fault_k);
+    end
+    if (iss_limit_valid[s] && int'(iss_limit_k[s]) < k) begin
+      k = int'(iss_limit_k[s]);
+    end
+    return k;
+  endfunction
+
+  // rows of an unmasked, unfaulted slot still to be written
+  function automatic int rows_left(int s);
+    int left;
+    left = 0;
+    for (int r = 0; r < GroupRegs; r++) begin
+      bit any;
+      any = 0;
+      for (int b = 0; b < VlenBytes; b++) begin
+        any |= exp_be[s][r][b];
+      end
+      left += int'(any && !row_done[s][r]);
+    end
+    return left;
+  endfunction
+
+  // Bytes of fields at or above the cut keep their value, except in a row read before
+  // the response error was known, which may carry the value at the field's own address.
+  int offer_cycle;
+  int err_pop_cycle[LsuSlots];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.rsp_pop && dut.head.err && err_pop_cycle[dut.head_entry.slot] < 0) begin
+        err_pop_cycle[dut.head_entry.slot] = cycle;
+      end
+    end
+  end
+
   // register writes checked against the reference as they are taken
   always @(posedge clk) begin
     if (rst_n) begin
+      if (rfwr_valid && !offered_last) begin
+        offer_cycle = cycle;
+      end
       if (rfwr_valid && !offered_last && slot[rfwr.tag].killed) begin
         $error("register write of killed slot %0d offered", rfwr.tag);
         errors++;
@@ -502,20 +558,39 @@ module tb_lsu_load;
         end
         row_done[s][r] = 1;
         for (int b = 0; b < VlenBytes; b++) begin
-          if (rfwr.be[b] != exp_be[s][r][b]) begin
+          bit above;
+          bit early;
+          above = exp_be[s][r][b] && exp_k[s][r][b] >= cut_k(s);
+          early = err_pop_cycle[s] < 0 || offer_cycle < err_pop_cycle[s] + 2;
+          if (rfwr.be[b] != exp_be[s][r][b] && !(above && !rfwr.be[b])) begin
+            show_instr(s);
             $error("slot %0d row %0d byte %0d enable %0b, expected %0b", s, r, b, rfwr.be[b],
                    exp_be[s][r][b]);
             errors++;
             break;
           end
-          if (exp_be[s][r][b] && !dont_care[s][r][b] &&
-              rfwr.data[b*8+:8] !== exp_data[s][r][b]) begin
+          if (above && rfwr.be[b] && !(early && err_k[s] >= 0 && err_k[s] == cut_k(s))) begin
+            show_instr(s);
+            $error("slot %0d row %0d byte %0d of field %0d enabled at or above the cut %0d", s, r,
+                   b, exp_k[s][r][b], cut_k(s));
+            errors++;
+            break;
+          end
+          if (rfwr.be[b] && rfwr.data[b*8+:8] !== exp_data[s][r][b]) begin
             show_instr(s);
             $error("slot %0d row %0d byte %0d data %02h, expected %02h", s, r, b,
                    rfwr.data[b*8+:8], exp_data[s][r][b]);
             errors++;
             break;
           end
+        end
+        if (!slot[s].killed && !cur[s].instr.masked && cut_k(
+                s
+            ) >= (1 << 20) && rows_left(
+                s
+            ) == 0 && !ld_idle[s]) begin
+          $error("slot %0d: last register write taken while the slot is not idle", s);
+          errors++;
         end
       end
       offered_last <= rfwr_valid && !rfwr_ready;
@@ -583,6 +658,7 @@ module tb_lsu_load;
     alloc_slot = tag_t'(s);
     err_k[s] = -1;
     err_seen[s] = 0;
+    err_pop_cycle[s] = -1;
     build_expected(s);
     if (t.instr.form == FormUnit) begin
       build_line_requests(s);
@@ -619,16 +695,24 @@ module tb_lsu_load;
       end
     end
     repeat (3) @(negedge clk);
+    if (credits != RspLines) begin
+      $error("%0d of %0d response buffer credits returned", credits, RspLines);
+      errors++;
+    end
     for (int s = 0; s < LsuSlots; s++) begin
       if (slot[s].valid && !slot[s].killed) begin
         for (int r = 0; r < GroupRegs; r++) begin
-          bit any;
-          any = 0;
+          bit below;
+          bit above;
+          below = 0;
+          above = 0;
           for (int b = 0; b < VlenBytes; b++) begin
-            any |= exp_be[s][r][b];
+            below |= exp_be[s][r][b] && exp_k[s][r][b] < cut_k(s);
+            above |= exp_be[s][r][b];
           end
-          if (any != row_done[s][r]) begin
-            $error("slot %0d row %0d written %0b, expected %0b", s, r, row_done[s][r], any);
+          // a row with body bytes at or above the cut only may be written or not
+          if (below != row_done[s][r] && !(above && !below)) begin
+            $error("slot %0d row %0d written %0b, expected %0b", s, r, row_done[s][r], below);
             errors++;
           end
         end
@@ -643,7 +727,9 @@ module tb_lsu_load;
       end
       slot[s] = '0;
       mask_valid[s] = 1'b0;
+      iss_limit_valid[s] = 1'b0;
     end
+    head_slot = next_slot;
   endtask
 
   // close rows as the issue model passes them
@@ -722,7 +808,7 @@ module tb_lsu_load;
   endtask
 
   // cycles from the response handshake to the register write offer, unit idle
-  localparam int LoadLatency = 4;
+  localparam int LoadLatency = 3;
 
   task automatic test_latency();
     tb_instr_t t;
@@ -812,7 +898,6 @@ module tb_lsu_load;
               if (err_k[s] < 0 || int'(issue_q[q].req.first_k) < err_k[s]) begin
                 err_k[s] = int'(issue_q[q].req.first_k);
               end
-              mark_dont_care(s, issue_q[q].req);
               break;
             end
           end
@@ -827,17 +912,6 @@ module tb_lsu_load;
       finish_all();
     end
   endtask
-
-  // bytes of a failed request hold no defined data
-  function automatic void mark_dont_care(int s, lsu_req_t req);
-    for (int r = 0; r < GroupRegs; r++) begin
-      if (req.rows[r]) begin
-        for (int b = 0; b < VlenBytes; b++) begin
-          dont_care[s][r][b] = 1;
-        end
-      end
-    end
-  endfunction
 
   // a killed slot sends nothing more; some of its requests are dropped before memory
   task automatic kill_slot(int s);
@@ -860,6 +934,185 @@ module tb_lsu_load;
     end
   endtask
 
+  // requests as issue sends them below a limit, without the bytes of fields at or above it
+  function automatic void limit_requests(int s, int k);
+    tb_req_t   keep[$];
+    tb_instr_t t;
+    t = cur[s];
+    foreach (issue_q[q]) begin
+      tb_req_t r;
+      r = issue_q[q];
+      if (int'(r.req.slot) == s) begin
+        r.req.rows = '0;
+        if (r.req.kind == ReqElem) begin
+          for (int n = 0; n < MaxParts; n++) begin
+            if (r.req.part[n].valid && int'(r.req.part[n].k) >= k) begin
+              r.req.part[n].valid = 1'b0;
+              for (
+                  int b = int'(r.req.part[n].off);
+                  b < 64 && b < int'(r.req.part[n].off) + bytes_of(
+                      t.instr
+                  ) - int'(r.req.part[n].skip);
+                  b++
+              ) begin
+                r.req.be[b] = 1'b0;
+              end
+            end
+            if (r.req.part[n].valid) begin
+              tb_part_t p;
+              p.seg   = int'(r.req.part[n].seg);
+              p.field = int'(r.req.part[n].field);
+              r.req.rows |= part_rows(t, p);
+            end
+          end
+        end else begin
+          for (int j = 0; j < 64; j++) begin
+            int kk;
+            kk = (int'(r.req.grp_off) + j) / bytes_of(t.instr);
+            if (r.req.be[j] && kk >= k) begin
+              r.req.be[j] = 1'b0;
+            end
+            if (r.req.be[j]) begin
+              r.req.rows[(kk%nf_of(t.instr))*(1<<t.instr.emul)+
+                         ((kk/nf_of(t.instr))*bytes_of(t.instr))/64] = 1'b1;
+            end
+          end
+        end
+        if (r.req.be == '0) begin
+          continue;
+        end
+      end
+      keep.push_back(r);
+    end
+    issue_q = keep;
+  endfunction
+
+  // every slot's buffer rows filled by a load of other addresses
+  task automatic prefill();
+    for (int n = 0; n < LsuSlots; n++) begin
+      int s;
+      start_instr(new_instr(FormUnit, 1, 0, 3, 512, 64'h9_0000 + 64'(n) * 64'h1000), s);
+    end
+    finish_all();
+  endtask
+
+  // A load whose fields from k on are not loaded, with the fault known before its rows
+  // close: from the queue (a translation fault or trim), from issue's limit (a squashed
+  // lane, a PMP deny or a Flush), or a response error. No byte at or above the fault may
+  // carry what the buffer held before.
+  typedef enum int {
+    FromQueue,
+    FromIssue,
+    FromResponse
+  } limit_e;
+
+  task automatic test_stale(limit_e source, lsu_form_e form, int nf, int eew, int emul, int evl,
+                            logic [63:0] base, int k);
+    tb_instr_t t;
+    int s;
+    t = new_instr(form, nf, eew, emul, evl, base);
+    t.instr.stride = 64'(nf * (1 << eew) + 8);
+    s = int'(next_slot);
+    if (source == FromQueue) begin
+      slot[s].fault   = 1'b1;
+      slot[s].fault_k = elem_idx_t'(k);
+    end
+    if (source == FromIssue) begin
+      iss_limit_valid[s] = 1'b1;
+      iss_limit_k[s] = evl_t'(k);
+    end
+    start_instr(t, s);
+    if (source == FromQueue) begin
+      slot[s].fault   = 1'b1;
+      slot[s].fault_k = elem_idx_t'(k);
+    end
+    if (source == FromResponse) begin
+      foreach (issue_q[q]) begin
+        if (int'(issue_q[q].req.slot) == s && err_k[s] < 0 && int'(issue_q[q].req.first_k) >= k) begin
+          issue_q[q].err = 1;
+          err_k[s] = int'(issue_q[q].req.first_k);
+        end
+      end
+    end else begin
+      limit_requests(s, k);
+    end
+    finish_all();
+  endtask
+
+  // two slots with every row ready at once: the older one is written first
+  task automatic test_oldest_first(bit second_older);
+    int first;
+    int second;
+    int older;
+    int order  [$];
+    start_instr(new_instr(FormUnit, 1, 3, 3, 64, 64'ha000), first);
+    start_instr(new_instr(FormUnit, 1, 3, 3, 64, 64'ha400), second);
+    older = second_older ? second : first;
+    head_slot = tag_t'(older);
+    mask_valid[first] = 1'b0;
+    mask_valid[second] = 1'b0;
+    while (issue_q.size() != 0 || dut.req_count_q[first] != '0 || dut.req_count_q[second] != '0) begin
+      @(negedge clk);
+    end
+    mask_valid[first]  = 1'b1;
+    mask_valid[second] = 1'b1;
+    while (order.size() < 16) begin
+      @(posedge clk);
+      if (rfwr_valid && rfwr_ready) begin
+        order.push_back(int'(rfwr.tag));
+      end
+    end
+    foreach (order[n]) begin
+      if ((n < 8) != (order[n] == older)) begin
+        $error("register write %0d of slot %0d, the older slot is %0d", n, order[n], older);
+        errors++;
+        break;
+      end
+    end
+    finish_all();
+  endtask
+
+  // A segment line waits in the response buffer for the next line of its run, and the
+  // slot is killed. The lines still out are either answered and dropped, or dropped unsent.
+  // The waiting line, its identifier and its credit must all be released.
+  task automatic test_segment_partner(bit drop);
+    tb_instr_t t;
+    int s;
+    int lowest;
+    t = new_instr(FormUnit, 3, 2, 1, 40, 64'hb006);
+    for (int l = 0; l < Lids; l++) begin
+      rsp_hold[l] = 1;
+    end
+    start_instr(t, s);
+    while (issue_q.size() != 0) begin
+      @(negedge clk);
+    end
+    lowest = -1;
+    for (int l = 0; l < Lids; l++) begin
+      if (lid_busy[l] && (lowest < 0 || flight[l].req.grp_off < flight[lowest].req.grp_off)) begin
+        lowest = l;
+      end
+    end
+    rsp_hold[lowest] = 0;
+    while (!(dut.line_ready && !dut.seg_ready)) begin
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    if (!dut.ring_arrived_q[dut.ring_head_q] || dut.seg_ready) begin
+      $error("the segment line does not wait for its next line");
+      errors++;
+    end
+    kill_slot(s);
+    for (int l = 0; l < Lids; l++) begin
+      if (lid_busy[l] && flight_age[l] >= 0) begin
+        kill_drop[l] = drop;
+      end
+    end
+    for (int l = 0; l < Lids; l++) begin
+      rsp_hold[l] = 0;
+    end
+    finish_all();
+  endtask
 
   initial begin
     int seed;
@@ -888,6 +1141,7 @@ module tb_lsu_load;
     for (int l = 0; l < Lids; l++) begin
       lid_busy[l]   = 0;
       kill_drop[l]  = 0;
+      rsp_hold[l]   = 0;
       flight_age[l] = -1000000;
     end
     slot = '0;
@@ -897,6 +1151,13 @@ module tb_lsu_load;
     rows_closed = '0;
     alloc_valid = 1'b0;
     alloc_slot = '0;
+    head_slot = '0;
+    iss_limit_valid = '0;
+    iss_limit_k = '0;
+    for (int s = 0; s < LsuSlots; s++) begin
+      err_k[s] = -1;
+      err_pop_cycle[s] = -1;
+    end
     mem_rsp_valid = 1'b0;
     mem_rsp = '0;
     lid_wr_valid = 1'b0;
@@ -936,6 +1197,25 @@ module tb_lsu_load;
     $display("gather tests done, %0d register writes, %0d errors", rf_writes, errors);
 
     test_latency();
+
+    // oldest slot first, then loads cut at a fault over rows of an earlier load
+    test_oldest_first(0);
+    test_oldest_first(1);
+    prefill();
+    test_stale(FromQueue, FormUnit, 1, 0, 3, 512, 64'hc000, 200);
+    test_stale(FromIssue, FormUnit, 1, 3, 3, 64, 64'hc403, 37);
+    test_stale(FromResponse, FormUnit, 1, 1, 3, 256, 64'hc800, 100);
+    test_stale(FromIssue, FormUnit, 1, 0, 3, 512, 64'hd000, 0);
+    test_stale(FromQueue, FormUnit, 3, 0, 1, 100, 64'hd805, 31);
+    test_stale(FromIssue, FormUnit, 4, 1, 0, 32, 64'he002, 50);
+    test_stale(FromResponse, FormUnit, 2, 2, 2, 60, 64'he403, 41);
+    test_stale(FromQueue, FormStrided, 2, 2, 1, 30, 64'hf000, 23);
+    test_stale(FromIssue, FormStrided, 1, 3, 3, 64, 64'hf800, 9);
+    $display("fault cut tests done, %0d register writes, %0d errors", rf_writes, errors);
+
+    test_segment_partner(0);
+    test_segment_partner(1);
+    $display("segment release tests done, %0d register writes, %0d errors", rf_writes, errors);
 
     // line rotate with a misaligned base
     test_line(64'h7003, 0, 0, 64, 0);
