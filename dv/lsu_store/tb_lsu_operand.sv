@@ -81,6 +81,8 @@ module tb_lsu_operand;
   tag_t free_ptr = '0;
   int   in_flight = 0;
   int   index_popped        [LsuSlots];
+  bit   retire_early        [LsuSlots];
+  int   early_frees = 0;
   int   errors = 0;
   int   reset_cycle = 0;
   int   cycle = 0;
@@ -125,6 +127,10 @@ module tb_lsu_operand;
       if (opreq_valid && !held_q && slot[opreq.tag].killed &&
           !(tval_req_valid && tval_req_ready)) begin
         $error("new operand request of killed slot %0d", opreq.tag);
+        errors++;
+      end
+      if (opreq_valid && !held_q && !slot[opreq.tag].valid) begin
+        $error("operand request of slot %0d, which is free", opreq.tag);
         errors++;
       end
       if (opreq_valid && opreq_ready) begin
@@ -344,12 +350,14 @@ module tb_lsu_operand;
   always @(negedge clk) begin
     if (rst_n && free_valid) begin
       slot[free_slot] = '0;
+      retire_early[free_slot] = 1'b0;
       free_ptr++;
       in_flight--;
       free_valid = 1'b0;
-    end else if (rst_n && in_flight != 0 && slot[free_ptr].valid && finished(
+    end else if (rst_n && in_flight != 0 && slot[free_ptr].valid && (finished(
             free_ptr
-        ) && !op_busy[free_ptr] && !(alloc_valid && alloc_slot == free_ptr) && !tval_pending(
+        ) || retire_early[free_ptr]) && !op_busy[free_ptr] &&
+            !(alloc_valid && alloc_slot == free_ptr) && !tval_pending(
             free_ptr
         )) begin
       for (int n = 0; n < pending_q.size(); n++) begin
@@ -358,6 +366,7 @@ module tb_lsu_operand;
           errors++;
         end
       end
+      early_frees += int'(!finished(free_ptr));
       free_valid = 1'b1;
       free_slot  = free_ptr;
     end
@@ -502,6 +511,22 @@ module tb_lsu_operand;
       end
     end
     drain("kill");
+
+    // Masked stores whose record is taken early, as on a fault, while later store data rows
+    // are not yet requested. The queue frees such a slot once op_busy is low, and it is
+    // allocated again at once.
+    ready_percent = 25;
+    tval_percent  = 0;
+    for (int n = 0; n < 60; n++) begin
+      retire_early[alloc_ptr] = n % 3 != 2;
+      allocate(make(FormUnit, 1'b1, 1'b1, 1, 3, 0));
+    end
+    drain("early retire");
+    $display("%0d slots freed before their last store data row was requested", early_frees);
+    if (early_frees == 0) begin
+      $error("no slot was freed with store data rows still to request");
+      errors++;
+    end
 
     if (errors == 0) begin
       $display("PASS tb_lsu_operand");
