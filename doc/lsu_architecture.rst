@@ -99,7 +99,9 @@ allocation pointer is free. The queue registers the instruction and, in the
 next cycle, pulses ``alloc_valid_o`` with its slot. From that cycle
 ``slot_o[s].valid`` is high and ``slot_instr_o[s]`` holds the instruction
 until the slot is freed. Every unit clears its own state for the slot on the
-allocation pulse. ``free_valid_o`` pulses in the cycle a slot is freed, and
+allocation pulse. The queue clears the slot's commit, kill, stop and fault
+state when it frees the slot, so a commit, kill or fault report in the free
+cycle is not kept, and again when it accepts the next instruction. ``free_valid_o`` pulses in the cycle a slot is freed, and
 its valid bit is low from the next cycle.
 
 .. list-table:: Slot state broadcast by the queue (``lsu_slot_t``)
@@ -189,7 +191,9 @@ acceptance cycle, and each row gives the cycle in which its step ends.
    * - unpack
      - 1
      - 26
-     - rotator and data buffer write, outstanding count of the row
+     - the response is rotated in the cycle it is taken and written into
+       the data buffer in cycle 26, at the end of which the outstanding
+       count of its rows falls
    * - register write
      - 2
      - 28
@@ -438,19 +442,53 @@ killed slots are dropped. A response with ``err`` set is reported on
 ``ld_fault_*`` with cause 5 at ``first_k`` and ``first_part2`` of the
 request.
 
+The response port has a two-entry queue behind a registered ready. A
+response that finds the queue empty goes to the unpack in the cycle it is
+taken, and is stored only when the unpack takes a segment step instead. The
+unpack has two stages. The first rotates the line or places the parts and
+registers the result, and the second forms the per-bank writes, which the
+banks register at the end of that cycle. Each load holds a count on the
+rows it touches from its identifier write until the end of its write
+stage, or until it is dropped, so a register write never reads a row before
+its last load data is in the buffer.
+
+A segment line that waits for the next line of its run is released when
+that line arrives, when it is dropped unsent (it counts as arrived with an
+error, so the spilling field gets no second part), or when its slot is
+killed. A line that was never sent after a deny or a fault has no entry in
+the response buffer, so the waiting line does not wait for it.
+
 Row r of slot s is written to the register file once ``rows_closed_i[s][r]``
-is set, no load of the row is outstanding, and the row holds at least one
-body byte of an active segment. When several rows are ready, the row of the
-oldest instruction is picked first, so the oldest slot completes and frees
-first. The byte enables cover active body bytes of fields below the lowest
-fault known for the slot in the cycle the row is read (field index
+is set, no load of the row is outstanding, and the row holds a segment in
+[``vstart``, ``evl``). When several rows are ready, the row of the oldest
+instruction is picked first (from the queue's head pointer), so the oldest
+slot completes and frees first. The row is picked and read from the data
+buffer in one cycle, and offered from the buffer's read register in the
+next, or queued when the port is not ready.
+
+The byte enables cover active body bytes of fields below the lowest fault
+known for the slot in the cycle the row is read (field index
 k = i × NF + f, so a segment form is cut by segment in each field's rows).
-A byte of a field at or above the fault keeps its old value in the register
-file, whatever the data buffer row holds there, which may be data of an
-earlier instruction. Each row is written at most once, and nothing new is
-offered for a killed slot. ``ld_idle_o[s]`` is high when no identifier of slot s is outstanding,
-no register write of it is offered and no closed row of it is still to be
-written.
+That fault is the lowest of three limits: the queue's ``slot_o[s].fault_k``,
+issue's ``iss_limit_k_o[s]`` (squashed lanes, a PMP deny, the faults issue
+knows, and so every lane of a Flush record), and the load path's own
+lowest response error of the slot. The load path keeps that error itself
+because the row count falls in the cycle after the error response is
+dropped, one cycle before the queue's fault shows it. The limit L is turned
+into a segment bound per field, segment L div NF plus one for fields below
+L mod NF, and registered, so the enables formed in the offer cycle use the
+limit that was visible in the read cycle. A byte of a field at or above the
+limit keeps its old value in the register file, whatever the data buffer
+row holds there, which may be data of an earlier instruction. A row with no
+enabled byte is dropped. Each row is written at most once, and nothing new
+is offered for a killed slot.
+
+``ld_idle_o[s]`` is high when no load of slot s is outstanding, no closed
+row of it is still to be written, and no register write of it remains after
+this cycle. A write taken or dropped in the current cycle no longer counts,
+so ``ld_idle_o`` depends on ``rfwr_ready_i`` and the queue can offer the
+record in the cycle the last write is taken. Rows of a killed slot are not
+waited for.
 
 Operand fetch
 -------------
@@ -463,7 +501,10 @@ that is not killed. A tval refetch from the queue has priority over index
 prefetch, and its register comes back on ``tval_rsp_*`` in request order.
 Data of a killed slot is dropped on arrival, and its FIFO entries are
 removed. ``op_busy_o[s]`` is high while an operand request of slot s is
-offered or its data is outstanding.
+offered or its data is outstanding, or one of its index registers is in the
+FIFO. Each kind's pointer leaves a slot in the cycle the slot is freed, so a
+store that retires early (on a fault) and is freed with store data rows
+still unrequested gets no further request.
 
 Instruction queue
 -----------------
@@ -488,7 +529,10 @@ or ``st_busy_i[s]`` low for a store. It is offered in the cycle these
 conditions hold, from the oldest such slot, and is held in a register while
 the core does not take it. When the last register write of a load is the
 only condition left, the record is offered in the cycle that write is
-accepted, so ``cpl_valid_o`` depends on ``rfwr_ready_i`` in that cycle. Records of different slots may be offered in any
+accepted, so ``cpl_valid_o`` depends on ``rfwr_ready_i`` in that cycle.
+No record is offered for a slot that is killed, from its kill cycle on, and
+a record held on the port keeps it until it is taken, whatever becomes
+ready meanwhile. Records of different slots may be offered in any
 order.
 
 ``ord_pending_o[s]`` is ``valid & store & !(rec passed & !st_busy_i[s])``.
@@ -539,6 +583,8 @@ Interfaces between units
      - one-cycle pulse in the cycle after acceptance
    * - ``free_valid_o``, ``free_slot_o``
      - one-cycle pulse in the cycle a slot is freed
+   * - ``head_o``
+     - the oldest slot, for the register write order
    * - ``slot_o[s]``, ``slot_instr_o[s]``
      - slot state and instruction
    * - ``first_hold_o``
@@ -624,7 +670,8 @@ Interfaces between units
    * - ``ld_fault_valid_o``, ``ld_fault_o``
      - response error (``tval_valid`` clear)
    * - ``ld_idle_o[s]``
-     - nothing of slot s outstanding, offered or still to be written
+     - nothing of slot s outstanding or still to be written after this
+       cycle
 
 Storage
 -------
