@@ -290,11 +290,12 @@ module cvt_lsu_load_rfwr
   // slots with a row between the read and the port after this cycle
   //
   // The row taken or dropped at the port in this cycle no longer counts, so the queue can
-  // offer the completion record in the cycle the last write is taken.
+  // offer the completion record in the cycle the last write is taken. A row just read counts
+  // whatever its enables, which keeps the byte enable logic off the path to the record.
   always_comb begin
     logic [OutPtrW-1:0] distance;
     rf_busy_o = '0;
-    if (arrive && (from_queue || !offer_done)) begin
+    if (rd_valid_q && (from_queue || !(rfwr_ready_i || slot_i[rd_slot_q].killed))) begin
       rf_busy_o[rd_slot_q] = 1'b1;
     end
     // the distance from the head wraps in its own width, unsigned
