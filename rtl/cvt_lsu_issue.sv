@@ -34,6 +34,7 @@ module cvt_lsu_issue
     output logic     req_valid_o,
     output lsu_req_t req_o,
     input  logic     req_ready_i,
+    input  logic     req_direct_i,
 
     output logic                    lid_wr_valid_o,
     output lsu_req_t                lid_wr_o,
@@ -44,7 +45,10 @@ module cvt_lsu_issue
     output logic       rec_valid_o,
     output fault_t     rec_o,
     output logic       iss_fault_valid_o,
-    output lsu_fault_t iss_fault_o
+    output lsu_fault_t iss_fault_o,
+
+    output tag_mask_t                iss_limit_valid_o,
+    output evl_t      [LsuSlots-1:0] iss_limit_k_o
 );
 
   localparam int unsigned SegCreditW = 5;
@@ -106,11 +110,14 @@ module cvt_lsu_issue
   elem_idx_t [LsuSlots-1:0] denied_k_q;
   evl_t      [LsuSlots-1:0] limit;
   evl_t      [LsuSlots-1:0] limit_q;
+  tag_mask_t                limit_any;
+  tag_mask_t                limit_valid_q;
   tag_mask_t                killed;
 
   always_comb begin
     for (int s = 0; s < LsuSlots; s++) begin
       limit[s] = NoLimit;
+      limit_any[s] = slot_i[s].fault || squash_q[s] || denied_q[s];
       if (slot_i[s].fault && evl_t'(slot_i[s].fault_k) < limit[s]) begin
         limit[s] = evl_t'(slot_i[s].fault_k);
       end
@@ -124,6 +131,17 @@ module cvt_lsu_issue
     end
   end
 
+  // the ordering input counts from the cycle after it is seen high
+  tag_mask_t ord_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_q <= '0;
+    end else begin
+      ord_q <= ord_clear_i;
+    end
+  end
+
   // result groups
   logic                     group_squash;
   tag_t                     group_squash_slot;
@@ -133,12 +151,13 @@ module cvt_lsu_issue
   tag_mask_t                group_busy;
   logic                     head_drop;
 
-  logic      [         1:0] lead_valid;
-  elem_idx_t [         1:0] lead_k;
-  logic      [         1:0] lead_squash;
-  line_t     [         1:0] lead_line;
-  logic      [         1:0] lead_straddle;
-  line_t     [         1:0] lead_line2;
+  logic      [NumLanes-1:0] head_lead_valid;
+  elem_idx_t [NumLanes-1:0] head_lead_k;
+  logic      [NumLanes-1:0] head_lead_squash;
+  line_t     [NumLanes-1:0] head_lead_line;
+  logic      [NumLanes-1:0] head_lead_straddle;
+  line_t     [NumLanes-1:0] head_lead_line2;
+  logic                     walk_direct;
 
   logic                     elem_valid;
   logic                     elem_dead;
@@ -158,6 +177,7 @@ module cvt_lsu_issue
       .result_valid_i (result_valid_i),
       .result_i       (result_i),
       .result_ready_o (result_ready_o),
+      .direct_i       (walk_direct),
       .squash_valid_o (group_squash),
       .squash_slot_o  (group_squash_slot),
       .squash_k_o     (group_squash_k),
@@ -166,12 +186,12 @@ module cvt_lsu_issue
       .busy_o         (group_busy),
       .limit_i        (limit_q[head_slot]),
       .drop_i         (head_drop),
-      .lead_valid_o   (lead_valid),
-      .lead_k_o       (lead_k),
-      .lead_squash_o  (lead_squash),
-      .lead_line_o    (lead_line),
-      .lead_straddle_o(lead_straddle),
-      .lead_line2_o   (lead_line2),
+      .lead_valid_o   (head_lead_valid),
+      .lead_k_o       (head_lead_k),
+      .lead_squash_o  (head_lead_squash),
+      .lead_line_o    (head_lead_line),
+      .lead_straddle_o(head_lead_straddle),
+      .lead_line2_o   (head_lead_line2),
       .elem_valid_o   (elem_valid),
       .elem_dead_o    (elem_dead),
       .elem_take_i    (elem_take),
@@ -189,20 +209,64 @@ module cvt_lsu_issue
   assign fault_ready_o = running_q && !record_q;
 
   // line walker
-  logic                    walk_start;
-  logic                    walk_start_ready;
-  logic                    walk_lead;
-  logic                    walk_ended;
-  logic                    walk_emit_ok;
-  logic                    walk_active;
-  tag_t                    walk_slot;
-  logic                    walk_finish;
-  logic                    walk_dropped;
-  logic                    walk_valid;
-  logic                    walk_emit;
-  lsu_req_t                walk_req;
-  logic     [LineOffW-1:0] walk_first;
-  logic     [LineOffW-1:0] walk_last;
+  tag_mask_t                walk_setup_done;
+  logic                     walk_arm_valid;
+  logic                     walk_start;
+  logic                     walk_start_ready;
+  logic                     walk_lead;
+  logic                     walk_ended;
+  logic                     walk_emit_ok;
+  logic                     walk_active;
+  tag_t                     walk_slot;
+  logic                     walk_dropped;
+  logic                     walk_valid;
+  logic                     walk_emit;
+  lsu_req_t                 walk_req;
+  logic      [LineOffW-1:0] walk_first;
+  logic      [LineOffW-1:0] walk_last;
+
+  // leaders come from the group head, or straight from the port when the group is empty
+  logic      [NumLanes-1:0] lead_valid;
+  elem_idx_t [NumLanes-1:0] lead_k;
+  logic      [NumLanes-1:0] lead_squash;
+  line_t     [NumLanes-1:0] lead_line;
+  logic      [NumLanes-1:0] lead_straddle;
+  line_t     [NumLanes-1:0] lead_line2;
+
+  always_comb begin
+    for (int l = 0; l < NumLanes; l++) begin
+      if (head_valid) begin
+        lead_valid[l]    = head_lead_valid[l];
+        lead_k[l]        = head_lead_k[l];
+        lead_squash[l]   = head_lead_squash[l];
+        lead_line[l]     = head_lead_line[l];
+        lead_straddle[l] = head_lead_straddle[l];
+        lead_line2[l]    = head_lead_line2[l];
+      end else begin
+        lead_valid[l]    = result_i.lane[l].valid;
+        lead_k[l]        = result_i.lane[l].idx;
+        lead_squash[l]   = result_i.lane[l].squash;
+        lead_line[l]     = result_i.lane[l].pa[PaW-1:LineOffW];
+        lead_straddle[l] = result_i.lane[l].straddle;
+        lead_line2[l]    = result_i.lane[l].pa2[PaW-1:LineOffW];
+      end
+    end
+  end
+
+  // The walker is armed with the next unit-stride instruction in ring order before its
+  // results arrive, so that it can build the first line in the cycle the leader is offered.
+  tag_t      arm_ptr_q;
+  tag_mask_t armable_q;
+  logic      arm_here;
+  logic      arm_line;
+  logic      arm_skip;
+
+  assign arm_here = armable_q[arm_ptr_q];
+  assign arm_line = instr_q[arm_ptr_q].form == FormUnit && !killed[arm_ptr_q];
+  assign walk_arm_valid = arm_here && arm_line && walk_setup_done[arm_ptr_q]
+                        && (!instr_q[arm_ptr_q].masked || mask_valid_i[arm_ptr_q]);
+  assign walk_start = walk_arm_valid && walk_start_ready;
+  assign arm_skip = arm_here && !arm_line;
 
   cvt_lsu_issue_line #(
       .instr_t(instr_t)
@@ -213,11 +277,12 @@ module cvt_lsu_issue
       .alloc_slot_i   (alloc_slot_q),
       .slot_instr_i   (instr_q),
       .mask_i         (mask_i),
-      .head_valid_i   (head_valid),
+      .setup_done_o   (walk_setup_done),
+      .arm_valid_i    (walk_arm_valid),
+      .arm_slot_i     (arm_ptr_q),
       .start_ready_o  (walk_start_ready),
       .start_i        (walk_start),
       .lead_i         (walk_lead),
-      .lead_slot_i    (head_slot),
       .lead_valid_i   (lead_valid),
       .lead_k_i       (lead_k),
       .lead_squash_i  (lead_squash),
@@ -230,7 +295,6 @@ module cvt_lsu_issue
       .emit_ok_i      (walk_emit_ok),
       .active_o       (walk_active),
       .slot_o         (walk_slot),
-      .finish_o       (walk_finish),
       .dropped_o      (walk_dropped),
       .emit_valid_o   (walk_valid),
       .emit_o         (walk_emit),
@@ -241,16 +305,20 @@ module cvt_lsu_issue
 
   // head group dispatch
   tag_mask_t started_q;
+  logic      walk_seen_q;
+  logic      walk_live;
   logic      head_line;
   logic      head_ours;
 
   assign head_line = instr_q[head_slot].form == FormUnit;
   assign head_ours = walk_active && (walk_slot == head_slot);
+  assign walk_live = walk_active && walk_seen_q;
+  assign walk_direct = result_valid_i && result_ready_o && (group_busy == '0) && walk_active
+                     && (result_i.tag == walk_slot) && !killed[walk_slot];
 
   always_comb begin
-    walk_start = 1'b0;
-    walk_lead  = 1'b0;
-    head_drop  = 1'b0;
+    walk_lead = walk_direct;
+    head_drop = 1'b0;
     if (head_valid) begin
       if (killed[head_slot]) begin
         head_drop = 1'b1;
@@ -258,22 +326,18 @@ module cvt_lsu_issue
         if (head_ours) begin
           walk_lead = 1'b1;
           head_drop = 1'b1;
-        end else if (!started_q[head_slot]) begin
-          if (!walk_active || (walk_finish && walk_start_ready)) begin
-            walk_start = 1'b1;
-            walk_lead  = 1'b1;
-            head_drop  = 1'b1;
-          end
-        end else begin
+        end else if (started_q[head_slot]) begin
           head_drop = 1'b1;
         end
-      end else if (!walk_active && elem_dead) begin
+      end else if (!walk_live && elem_dead) begin
         head_drop = 1'b1;
       end
     end
   end
 
-  assign walk_ended = (head_valid && head_slot != walk_slot)
+  // Once the walker has seen a group of its own, a group of another slot at the head means
+  // that its results are over.
+  assign walk_ended = (walk_seen_q && head_valid && head_slot != walk_slot)
                     || (record_q && record_data_q.tag == walk_slot);
 
   // issue stages
@@ -316,7 +380,7 @@ module cvt_lsu_issue
   logic                      need_credit;
 
   assign i2_limit = limit[i2_data_q.req.slot];
-  assign i2_deny = i2_fresh_q ? pmp_deny_i : i2_deny_q;
+  assign i2_deny  = i2_fresh_q ? pmp_deny_i : i2_deny_q;
 
   // Each fault source is compared on its own rather than through the minimum, which
   // keeps the chain of compares off the path into the builder and the group.
@@ -331,8 +395,9 @@ module cvt_lsu_issue
         || (denied_q[slot] && i2_data_q.k_last >= denied_k_q[slot]);
   end
 
-  // A request offered to the store path stays offered until it is taken, whatever the fault
-  // limits do meanwhile, because the port must hold it stable.
+  // A load offered at the memory port stays offered until it is taken, whatever the kills
+  // and fault limits do meanwhile. A request offered to the store path is checked again in
+  // every cycle until it is taken, so a kill or a new fault can still drop or cut it.
   assign i2_live = i2_q && !i2_held_q;
   assign i2_drop = i2_live && (killed[i2_data_q.req.slot] || i2_first_past);
   assign i2_fault = i2_live && !i2_drop && i2_deny && !i2_data_q.multi;
@@ -340,7 +405,8 @@ module cvt_lsu_issue
   assign need_credit = !i2_data_q.req.store && (i2_data_q.req.kind == ReqSeg);
   assign credit_any = credit_q != '0;
   assign i2_ok       = i2_held_q || (i2_live && !i2_drop && !i2_deny && !i2_above
-                     && (i2_data_q.req.store || lid_any) && (!need_credit || credit_any));
+                     && ord_q[i2_data_q.req.slot] && (i2_data_q.req.store || lid_any)
+                     && (!need_credit || credit_any));
   assign i2_send = i2_ok && req_ready_i;
   assign i2_leave = i2_drop || i2_fault || i2_replay || i2_send;
   assign i2_lid = i2_data_q.req.store ? '0 : (i2_held_q ? i2_lid_q : lid_pick);
@@ -366,7 +432,6 @@ module cvt_lsu_issue
   logic   i1_to_held;
   logic   i1_load_ok;
   logic   build_ok;
-  logic   build_slot_ok;
   logic   i1_load;
   stage_t i1_next;
   logic   replay_take;
@@ -418,11 +483,8 @@ module cvt_lsu_issue
   assign held_take = !replay_q && held_q && i1_load_ok;
 
   // builder
-  tag_t build_slot;
-  assign build_slot = walk_active ? walk_slot : head_slot;
-  assign build_slot_ok = build_ok && ord_clear_i[build_slot];
-  assign walk_emit_ok = build_slot_ok;
-  assign elem_take     = build_slot_ok && !walk_active && head_valid && !head_line
+  assign walk_emit_ok = build_ok;
+  assign elem_take     = build_ok && !walk_live && head_valid && !head_line
                        && !killed[head_slot] && elem_valid;
 
   pmp_req_t i1_pmp_next;
@@ -509,6 +571,9 @@ module cvt_lsu_issue
     if (walk_active) begin
       in_issue[walk_slot] = 1'b1;
     end
+    if (arm_here && arm_line) begin
+      in_issue[arm_ptr_q] = 1'b1;
+    end
     if (i1_q) begin
       in_issue[i1_data_q.req.slot] = 1'b1;
     end
@@ -536,6 +601,10 @@ module cvt_lsu_issue
     if (!rst_ni) begin
       running_q         <= 1'b0;
       limit_q           <= '1;
+      limit_valid_q     <= '0;
+      arm_ptr_q         <= '0;
+      armable_q         <= '0;
+      walk_seen_q       <= 1'b0;
       record_q          <= 1'b0;
       record_data_q     <= '0;
       rec_valid_q       <= 1'b0;
@@ -566,8 +635,9 @@ module cvt_lsu_issue
       iss_fault_valid_q <= 1'b0;
       iss_fault_q       <= '0;
     end else begin
-      running_q <= 1'b1;
-      limit_q   <= limit;
+      running_q     <= 1'b1;
+      limit_q       <= limit;
+      limit_valid_q <= limit_any;
 
       // records
       if (fault_valid_i && fault_ready_o) begin
@@ -592,8 +662,19 @@ module cvt_lsu_issue
         denied_q[i2_data_q.req.slot]   <= 1'b1;
         denied_k_q[i2_data_q.req.slot] <= i2_data_q.req.first_k;
       end
+      // arming in ring order
+      if (walk_start || arm_skip) begin
+        arm_ptr_q            <= arm_ptr_q + 1'b1;
+        armable_q[arm_ptr_q] <= 1'b0;
+      end
+      if (alloc_q) begin
+        armable_q[alloc_slot_q] <= 1'b1;
+      end
       if (walk_start) begin
-        started_q[head_slot] <= 1'b1;
+        started_q[arm_ptr_q] <= 1'b1;
+        walk_seen_q          <= 1'b0;
+      end else if (walk_lead) begin
+        walk_seen_q <= 1'b1;
       end
 
       // stage 1
@@ -618,7 +699,7 @@ module cvt_lsu_issue
       end
 
       // request waiting at the port
-      i2_held_q <= i2_ok && !req_ready_i;
+      i2_held_q <= i2_ok && !req_ready_i && req_direct_i;
       if (i2_ok && !i2_held_q) begin
         i2_lid_q <= lid_pick;
       end
@@ -671,6 +752,8 @@ module cvt_lsu_issue
         squash_q[alloc_slot_i]      <= 1'b0;
         denied_q[alloc_slot_i]      <= 1'b0;
         started_q[alloc_slot_i]     <= 1'b0;
+        limit_q[alloc_slot_i]       <= NoLimit;
+        limit_valid_q[alloc_slot_i] <= 1'b0;
         rows_closed_q[alloc_slot_i] <= '0;
       end
     end
@@ -688,6 +771,8 @@ module cvt_lsu_issue
   assign rec_o             = rec_q;
   assign iss_fault_valid_o = iss_fault_valid_q;
   assign iss_fault_o       = iss_fault_q;
+  assign iss_limit_valid_o = limit_valid_q;
+  assign iss_limit_k_o     = limit_q;
 
   // assertions
 `ifndef SYNTHESIS
@@ -717,7 +802,7 @@ module cvt_lsu_issue
 
   a_req_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_valid_o && !req_ready_i |=> req_valid_o && $stable(
+                   req_valid_o && !req_ready_i && req_direct_i |=> req_valid_o && $stable(
       req_o
   ));
   a_req_ordered :
@@ -740,7 +825,7 @@ module cvt_lsu_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni) i2_replay |-> !replay_q && !held_q);
   a_mask_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   walk_start && slot_instr_i[head_slot].masked |-> mask_valid_i[head_slot]);
+                   walk_start && slot_instr_i[arm_ptr_q].masked |-> mask_valid_i[arm_ptr_q]);
   a_walk_emit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) walk_emit |-> walk_valid);
   a_walk_no_drop :

@@ -14,6 +14,7 @@ module cvt_lsu_issue_group
     input  logic    result_valid_i,
     input  result_t result_i,
     output logic    result_ready_o,
+    input  logic    direct_i,
 
     output logic      squash_valid_o,
     output tag_t      squash_slot_o,
@@ -25,12 +26,12 @@ module cvt_lsu_issue_group
     input  evl_t      limit_i,
     input  logic      drop_i,
 
-    output logic      [1:0] lead_valid_o,
-    output elem_idx_t [1:0] lead_k_o,
-    output logic      [1:0] lead_squash_o,
-    output line_t     [1:0] lead_line_o,
-    output logic      [1:0] lead_straddle_o,
-    output line_t     [1:0] lead_line2_o,
+    output logic      [NumLanes-1:0] lead_valid_o,
+    output elem_idx_t [NumLanes-1:0] lead_k_o,
+    output logic      [NumLanes-1:0] lead_squash_o,
+    output line_t     [NumLanes-1:0] lead_line_o,
+    output logic      [NumLanes-1:0] lead_straddle_o,
+    output line_t     [NumLanes-1:0] lead_line2_o,
 
     output logic                    elem_valid_o,
     output logic                    elem_dead_o,
@@ -147,9 +148,11 @@ module cvt_lsu_issue_group
   group_t next_q;
 
   logic   running_q;
+  logic   in_keep;
 
   assign result_ready_o = running_q && !next_valid_q;
   assign in_fire        = result_valid_i && result_ready_o;
+  assign in_keep        = in_fire && !direct_i;
   assign head_valid_o   = head_valid_q;
   assign head_slot_o    = head_q.tag;
 
@@ -164,7 +167,7 @@ module cvt_lsu_issue_group
   end
 
   always_comb begin
-    for (int l = 0; l < 2; l++) begin
+    for (int l = 0; l < Lanes; l++) begin
       lead_valid_o[l]    = head_valid_q && (head_q.count > count_t'(l));
       lead_k_o[l]        = head_q.lane[l].k;
       lead_squash_o[l]   = head_q.lane[l].squash;
@@ -301,13 +304,13 @@ module cvt_lsu_issue_group
         if (next_valid_q) begin
           head_valid_q <= 1'b1;
           head_q       <= next_q;
-          next_valid_q <= in_fire;
-          if (in_fire) begin
+          next_valid_q <= in_keep;
+          if (in_keep) begin
             next_q <= in_group;
           end
         end else begin
-          head_valid_q <= in_fire;
-          if (in_fire) begin
+          head_valid_q <= in_keep;
+          if (in_keep) begin
             head_q <= in_group;
           end
         end
@@ -315,7 +318,7 @@ module cvt_lsu_issue_group
         if (elem_take_i) begin
           head_q <= head_shifted;
         end
-        if (in_fire) begin
+        if (in_keep) begin
           next_valid_q <= 1'b1;
           next_q       <= in_group;
         end
@@ -332,6 +335,9 @@ module cvt_lsu_issue_group
                    result_valid_i && !result_ready_o |=> result_valid_i && $stable(
       result_i
   ));
+  a_direct_empty :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   in_fire && direct_i |-> !head_valid_q && !next_valid_q);
   a_take_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) elem_take_i |-> elem_valid_o);
   a_take_progress :

@@ -7,22 +7,24 @@ module cvt_lsu_issue_line
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                  alloc_valid_i,
-    input tag_t                  alloc_slot_i,
-    input instr_t [LsuSlots-1:0] slot_instr_i,
-    input vreg_t  [LsuSlots-1:0] mask_i,
+    input  logic                     alloc_valid_i,
+    input  tag_t                     alloc_slot_i,
+    input  instr_t    [LsuSlots-1:0] slot_instr_i,
+    input  vreg_t     [LsuSlots-1:0] mask_i,
+    output tag_mask_t                setup_done_o,
 
-    input  logic            head_valid_i,
-    output logic            start_ready_o,
-    input  logic            start_i,
-    input  logic            lead_i,
-    input  tag_t            lead_slot_i,
-    input  logic      [1:0] lead_valid_i,
-    input  elem_idx_t [1:0] lead_k_i,
-    input  logic      [1:0] lead_squash_i,
-    input  line_t     [1:0] lead_line_i,
-    input  logic      [1:0] lead_straddle_i,
-    input  line_t     [1:0] lead_line2_i,
+    input  logic arm_valid_i,
+    input  tag_t arm_slot_i,
+    output logic start_ready_o,
+    input  logic start_i,
+
+    input logic                     lead_i,
+    input logic      [NumLanes-1:0] lead_valid_i,
+    input elem_idx_t [NumLanes-1:0] lead_k_i,
+    input logic      [NumLanes-1:0] lead_squash_i,
+    input line_t     [NumLanes-1:0] lead_line_i,
+    input logic      [NumLanes-1:0] lead_straddle_i,
+    input line_t     [NumLanes-1:0] lead_line2_i,
 
     input logic ended_i,
     input logic killed_i,
@@ -31,7 +33,6 @@ module cvt_lsu_issue_line
 
     output logic                    active_o,
     output tag_t                    slot_o,
-    output logic                    finish_o,
     output logic                    dropped_o,
     output logic                    emit_valid_o,
     output logic                    emit_o,
@@ -121,6 +122,7 @@ module cvt_lsu_issue_line
   tag_t                  setup2_slot_q;
   setup_t                setup2_q;
   setup_t [LsuSlots-1:0] setup_q;
+  logic   [LsuSlots-1:0] setup_done_q;
 
   // an instruction is read a few fields at a time, and only the line of a position
   // verilator lint_off UNUSEDSIGNAL
@@ -202,6 +204,7 @@ module cvt_lsu_issue_line
       setup2_slot_q     <= '0;
       setup2_q          <= '0;
       setup_q           <= '0;
+      setup_done_q      <= '0;
     end else begin
       setup1_valid_q <= alloc_valid_i;
       if (alloc_valid_i) begin
@@ -225,10 +228,16 @@ module cvt_lsu_issue_line
         setup2_q      <= setup_mid_next;
       end
       if (setup2_valid_q) begin
-        setup_q[setup2_slot_q] <= setup2_done;
+        setup_q[setup2_slot_q]      <= setup2_done;
+        setup_done_q[setup2_slot_q] <= 1'b1;
+      end
+      if (alloc_valid_i) begin
+        setup_done_q[alloc_slot_i] <= 1'b0;
       end
     end
   end
+
+  assign setup_done_o = setup_done_q;
 
   // walk state
   logic                        active_q;
@@ -252,6 +261,7 @@ module cvt_lsu_issue_line
   logic        [          2:0] nf_q;
   logic        [          1:0] eew_q;
   logic                        misaligned_q;
+  logic        [   PgOffW-1:0] base_off_q;
   logic        [     ExpW-1:0] expanded_q;
 
   // byte enables of the current line
@@ -286,24 +296,70 @@ module cvt_lsu_issue_line
   assign beyond = !active_q || (ln_q > end_ln_q) || (hi_rel_q <= 0);
   assign last_line = (ln_q >= end_ln_q);
 
+  // the instruction to start, and the leaders of the running one in any lane of a group
+  setup_t                start_setup;
+  // verilator lint_off UNUSEDSIGNAL
+  instr_t                start_instr;
+  // verilator lint_on UNUSEDSIGNAL
+  logic   [NumLanes-1:0] lead_page;
+  logic   [NumLanes-1:0] lead_page_last;
+  logic   [NumLanes-1:0] lead_good;
+  logic   [         1:0] lead_hit;
+  ppn_t   [         1:0] lead_ppn;
+  logic                  lead_seen1;
+  ppn_t                  emit_ppn;
+
+  assign start_setup = setup_q[arm_slot_i];
+  assign start_instr = slot_instr_i[arm_slot_i];
+
+  always_comb begin
+    lead_hit   = '0;
+    lead_ppn   = '0;
+    lead_seen1 = 1'b0;
+    for (int l = 0; l < NumLanes; l++) begin
+      pos_t pos;
+      pos_t pos_last;
+      pos = pos_t'(base_off_q) + (pos_t'(lead_k_i[l]) << eew_q);
+      pos_last = pos + (pos_t'(1) << eew_q) - pos_t'(1);
+      lead_page[l] = pos[PosW-1];
+      lead_page_last[l] = pos_last[PosW-1];
+      lead_good[l] = lead_i && lead_valid_i[l] && !lead_squash_i[l];
+      if (lead_good[l]) begin
+        lead_hit[lead_page[l]] = 1'b1;
+        lead_ppn[lead_page[l]] = lead_ppn[lead_page[l]] | lead_line_i[l][LineAddrW-1:LineOffW];
+        if (lead_straddle_i[l]) begin
+          lead_hit[1] = 1'b1;
+          lead_ppn[1] = lead_ppn[1] | lead_line2_i[l][LineAddrW-1:LineOffW];
+        end
+        if (lead_page_last[l]) begin
+          lead_seen1 = 1'b1;
+        end
+      end
+    end
+  end
+
   // the last line of the first page may hold the first part of a field that straddles into
   // the second page. It waits for that field's leader, or for the end of the instruction.
   assign straddle_wait = (ln_q == {1'b0, {(LnW - 1) {1'b1}}}) && be[LineBytes-1] && misaligned_q
-                       && !page1_seen_q && !ended_i;
+                       && !page1_seen_q && !lead_seen1 && !ended_i;
 
   logic be_zero;
+  logic page_known;
   logic can_emit;
   logic step;
+  logic finish;
   logic done;
 
   assign be_zero      = (be == '0);
-  assign can_emit     = !be_zero && page_valid_q[page_sel] && !straddle_wait;
+  assign page_known   = page_valid_q[page_sel] || lead_hit[page_sel];
+  assign emit_ppn     = lead_hit[page_sel] ? lead_ppn[page_sel] : page_ppn_q[page_sel];
+  assign can_emit     = !be_zero && page_known && !straddle_wait;
   assign done         = active_q && (killed_i || beyond);
-  assign dropped_o    = active_q && !done && !be_zero && ended_i && !page_valid_q[page_sel];
+  assign dropped_o    = active_q && !done && !be_zero && ended_i && !page_known;
   assign emit_valid_o = active_q && !done && can_emit;
   assign emit_o       = emit_valid_o && emit_ok_i;
   assign step         = active_q && !done && (be_zero || emit_o || dropped_o);
-  assign finish_o     = done || (step && last_line);
+  assign finish       = done || (step && last_line);
   assign active_o     = active_q;
   assign slot_o       = slot_q;
 
@@ -319,31 +375,9 @@ module cvt_lsu_issue_line
     emit_req_o.slot    = slot_q;
     emit_req_o.store   = store_q;
     emit_req_o.kind    = (nf_q == 3'd0) ? ReqLine : ReqSeg;
-    emit_req_o.line    = {page_ppn_q[page_sel], ln_q[LnW-2:0]};
+    emit_req_o.line    = {emit_ppn, ln_q[LnW-2:0]};
     emit_req_o.be      = be;
     emit_req_o.grp_off = grp_off_t'(x0_q);
-  end
-
-  // leaders
-  setup_t       start_setup;
-  // verilator lint_off UNUSEDSIGNAL
-  instr_t       lead_instr;
-  // verilator lint_on UNUSEDSIGNAL
-  logic   [1:0] lead_page;
-  logic   [1:0] lead_page_last;
-  pos_t   [1:0] lead_pos;
-  pos_t   [1:0] lead_pos_last;
-
-  assign start_setup = setup_q[lead_slot_i];
-  assign lead_instr  = slot_instr_i[lead_slot_i];
-
-  always_comb begin
-    for (int l = 0; l < 2; l++) begin
-      lead_pos[l] = pos_t'(lead_instr.base[PgOffW-1:0]) + (pos_t'(lead_k_i[l]) << lead_instr.eew);
-      lead_pos_last[l] = lead_pos[l] + (pos_t'(1) << lead_instr.eew) - pos_t'(1);
-      lead_page[l] = lead_pos[l][PosW-1];
-      lead_page_last[l] = lead_pos_last[l][PosW-1];
-    end
   end
 
   // bounds of the line after this one
@@ -360,7 +394,7 @@ module cvt_lsu_issue_line
     limit_now = span_t'(limit_i[slot_q]) << eew_q;
     hi_rel_now = $signed({1'b0, (limit_now < hi_q) ? limit_now : hi_q}) - (SpanW + 1)'(x0_q);
     hi_start = start_setup.empty ? '0 : start_setup.hi;
-    limit_start = span_t'(limit_i[lead_slot_i]) << lead_instr.eew;
+    limit_start = span_t'(limit_i[arm_slot_i]) << start_instr.eew;
     hi_rel_start = $signed({1'b0, (limit_start < hi_start) ? limit_start : hi_start}) -
         (SpanW + 1)'(start_setup.x0);
     lo_rel_start = $signed({1'b0, start_setup.lo}) - (SpanW + 1)'(start_setup.x0);
@@ -404,11 +438,11 @@ module cvt_lsu_issue_line
       window_step = WinW'(mask_i[slot_q] >> seg_after_q);
     end
     window_start = '1;
-    if (lead_instr.masked) begin
-      window_start = WinW'(mask_i[lead_slot_i] >> start_setup.seg0);
+    if (start_instr.masked) begin
+      window_start = WinW'(mask_i[arm_slot_i] >> start_setup.seg0);
     end
     expanded_step  = expand(window_step, nf_q, eew_q);
-    expanded_start = expand(window_start, lead_instr.nf, lead_instr.eew);
+    expanded_start = expand(window_start, start_instr.nf, start_instr.eew);
 
     // a start behind a finishing instruction takes the bytes prepared in the cycle before
     if (!start_i) begin
@@ -420,7 +454,8 @@ module cvt_lsu_issue_line
     end
   end
 
-  assign start_ready_o = !active_q || (start_window_valid_q && start_window_slot_q == lead_slot_i);
+  assign start_ready_o = !active_q
+                       || (finish && start_window_valid_q && start_window_slot_q == arm_slot_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -430,6 +465,7 @@ module cvt_lsu_issue_line
       eew_q                <= '0;
       masked_q             <= 1'b0;
       misaligned_q         <= 1'b0;
+      base_off_q           <= '0;
       expanded_q           <= '0;
       start_window_valid_q <= 1'b0;
       start_window_slot_q  <= '0;
@@ -449,7 +485,7 @@ module cvt_lsu_issue_line
       page_ppn_q           <= '{default: '0};
       page1_seen_q         <= 1'b0;
     end else begin
-      if (finish_o) begin
+      if (finish) begin
         active_q <= 1'b0;
       end
 
@@ -459,8 +495,8 @@ module cvt_lsu_issue_line
       end
       lo_rel_q             <= lo_rel_next;
       hi_rel_q             <= hi_rel_next;
-      start_window_valid_q <= head_valid_i;
-      start_window_slot_q  <= lead_slot_i;
+      start_window_valid_q <= arm_valid_i;
+      start_window_slot_q  <= arm_slot_i;
       start_expanded_q     <= expanded_start;
       if (step) begin
         ln_q         <= ln_q + ln_t'(1);
@@ -472,12 +508,13 @@ module cvt_lsu_issue_line
 
       if (start_i) begin
         active_q     <= 1'b1;
-        slot_q       <= lead_slot_i;
-        store_q      <= lead_instr.store;
-        nf_q         <= lead_instr.nf;
-        eew_q        <= lead_instr.eew;
-        masked_q     <= lead_instr.masked;
-        misaligned_q <= (lead_instr.base[2:0] & ((3'd1 << lead_instr.eew) - 3'd1)) != 3'd0;
+        slot_q       <= arm_slot_i;
+        store_q      <= start_instr.store;
+        nf_q         <= start_instr.nf;
+        eew_q        <= start_instr.eew;
+        masked_q     <= start_instr.masked;
+        misaligned_q <= (start_instr.base[2:0] & ((3'd1 << start_instr.eew) - 3'd1)) != 3'd0;
+        base_off_q   <= start_instr.base[PgOffW-1:0];
         ln_q         <= start_setup.start_ln;
         end_ln_q     <= start_setup.empty ? '0 : start_setup.end_ln;
         x0_q         <= start_setup.x0;
@@ -492,22 +529,17 @@ module cvt_lsu_issue_line
         page1_seen_q <= 1'b0;
       end
 
-      // a squashed leader only marks its pages as seen, and its fault limit comes from the caller
-      if (lead_i) begin
-        for (int l = 0; l < 2; l++) begin
-          if (lead_valid_i[l]) begin
-            if (lead_page_last[l]) begin
-              page1_seen_q <= 1'b1;
-            end
-            if (!lead_squash_i[l]) begin
-              page_ppn_q[lead_page[l]]   <= lead_line_i[l][LineAddrW-1:LineOffW];
-              page_valid_q[lead_page[l]] <= 1'b1;
-              if (lead_straddle_i[l]) begin
-                page_ppn_q[1]   <= lead_line2_i[l][LineAddrW-1:LineOffW];
-                page_valid_q[1] <= 1'b1;
-              end
-            end
+      // A squashed leader leaves its pages unknown. The fault limit that it sets cuts the
+      // line which would hold its first part, and so ends the wait for it.
+      if (!start_i) begin
+        for (int p = 0; p < 2; p++) begin
+          if (lead_hit[p]) begin
+            page_ppn_q[p]   <= lead_ppn[p];
+            page_valid_q[p] <= 1'b1;
           end
+        end
+        if (lead_seen1) begin
+          page1_seen_q <= 1'b1;
         end
       end
     end
@@ -517,32 +549,16 @@ module cvt_lsu_issue_line
 `ifndef SYNTHESIS
   // disable iff on the asynchronous reset is not a synchronous use of it
   // verilator lint_off SYNCASYNCNET
-  tag_mask_t setup_ready_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      setup_ready_q <= '0;
-    end else begin
-      if (setup2_valid_q) begin
-        setup_ready_q[setup2_slot_q] <= 1'b1;
-      end
-      if (alloc_valid_i) begin
-        setup_ready_q[alloc_slot_i] <= 1'b0;
-      end
-    end
-  end
-
   a_setup_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> setup_ready_q[lead_slot_i]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> setup_done_q[arm_slot_i]);
   a_start_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q || finish_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !active_q || finish);
   a_emit_has_page :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_o |-> page_valid_q[page_sel]);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_o |-> page_known);
   a_no_drop :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !dropped_o);
   a_lead_slot :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   lead_i && !start_i |-> active_q && lead_slot_i == slot_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lead_i |-> active_q);
   // verilator lint_on SYNCASYNCNET
 `endif
 

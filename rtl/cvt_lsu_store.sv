@@ -16,6 +16,7 @@ module cvt_lsu_store
     input  logic     req_valid_i,
     input  lsu_req_t req_i,
     output logic     req_ready_o,
+    output logic     req_direct_o,
 
     output logic  [NumBanks-1:0] buf_rd_en_o,
     output tag_t  [NumBanks-1:0] buf_rd_slot_o,
@@ -154,6 +155,8 @@ module cvt_lsu_store
   logic                       out_push;
   logic                       bypass;
   logic                       bypass_take;
+  logic                       path_empty;
+  logic                       direct;
   logic                       head_killed;
   line_data_t                 packed_data;
 
@@ -264,8 +267,14 @@ module cvt_lsu_store
   assign s1_last = (s1_req_q.kind != ReqSeg) || !s1_req_q.store ||
       (s1_next_pos > pos_t'({1'b0, s1_last_byte_q}));
 
-  assign req_ready_o = active_q && (!s1_valid_q || (s1_issue && s1_last));
-  assign req_take = req_valid_i && req_ready_o;
+  // A load that finds the path empty goes to the memory port from the second issue stage,
+  // and is taken there. Everything else passes through the request stage in order.
+  assign path_empty = !s1_valid_q && !s2_valid_q && (out_valid_q == '0) && (out_open_q == '0);
+  assign req_direct_o = active_q && path_empty && !req_i.store;
+  assign direct = req_valid_i && req_direct_o;
+  assign req_ready_o = req_direct_o ? mem_req_ready_i :
+      active_q && (!s1_valid_q || (s1_issue && s1_last));
+  assign req_take = req_valid_i && req_ready_o && !req_direct_o;
 
   assign pass_rows = s1_req_q.store ? s1_req_q.rows : '0;
   assign buf_rd_en_o = s1_issue ? pass_rows : '0;
@@ -387,14 +396,20 @@ module cvt_lsu_store
   // A killed request is dropped only at the head, one a cycle, because the drop port reports
   // one load identifier a cycle.
   assign head_killed = slot_i[out_q[0].slot].killed;
-  assign mem_req_valid_o = bypass || (out_valid_q[0] && (out_offered_q || !head_killed));
+  assign mem_req_valid_o = direct || bypass || (out_valid_q[0] && (out_offered_q || !head_killed));
   assign out_drop = out_valid_q[0] && !out_offered_q && head_killed;
   assign out_pop = (out_valid_q[0] && mem_req_valid_o && mem_req_ready_i) || out_drop;
   assign out_push = s2_valid_q && !bypass_take;
 
   always_comb begin
     lsu_mem_req_t request;
-    if (out_valid_q[0]) begin
+    if (req_direct_o) begin
+      request.store = 1'b0;
+      request.line  = req_i.line;
+      request.be    = req_i.be;
+      request.data  = '0;
+      request.lid   = req_i.lid;
+    end else if (out_valid_q[0]) begin
       request.store = out_q[0].store;
       request.line  = out_q[0].line;
       request.be    = out_q[0].be;
@@ -441,7 +456,7 @@ module cvt_lsu_store
         out_valid_q[e] <= next_valid;
         out_open_q[e]  <= next_open;
       end
-      if (out_pop || bypass_take) begin
+      if (out_pop || bypass_take || direct) begin
         out_offered_q <= 1'b0;
       end else if (mem_req_valid_o) begin
         out_offered_q <= 1'b1;
@@ -509,13 +524,25 @@ module cvt_lsu_store
       mem_req_o
   ));
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_valid_i && !req_ready_o |=> req_valid_i && $stable(
+      direct && !mem_req_ready_i |=> direct && $stable(
       req_i
   ));
 
   // no request of a killed slot offered in a new cycle
+  logic direct_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      direct_held_q <= 1'b0;
+    end else begin
+      direct_held_q <= direct && !mem_req_ready_i;
+    end
+  end
+
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_req_valid_o && !out_offered_q |->
+      direct && !direct_held_q |-> !slot_i[req_i.slot].killed);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_valid_o && !direct && !out_offered_q |->
       !slot_i[out_valid_q[0] ? out_q[0].slot : s2_slot_q].killed);
 
   // output queue bounds and packing

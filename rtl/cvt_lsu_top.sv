@@ -119,11 +119,17 @@ module cvt_lsu_top
   logic                      req_valid;
   lsu_req_t                  req;
   logic                      req_ready;
+  logic                      req_direct;
   logic                      lid_wr_valid;
   lsu_req_t                  lid_wr;
   logic       [ MaxLids-1:0] lid_free;
   logic       [         1:0] seg_credit_ret;
   rows_t      [LsuSlots-1:0] rows_closed;
+  // limits for the load path's register write cut
+  // verilator lint_off UNUSEDSIGNAL
+  tag_mask_t                 iss_limit_valid;
+  evl_t       [LsuSlots-1:0] iss_limit_k;
+  // verilator lint_on UNUSEDSIGNAL
 
   // store path
   tag_mask_t                 st_busy;
@@ -292,6 +298,7 @@ module cvt_lsu_top
       .req_valid_o      (req_valid),
       .req_o            (req),
       .req_ready_i      (req_ready),
+      .req_direct_i     (req_direct),
       .lid_wr_valid_o   (lid_wr_valid),
       .lid_wr_o         (lid_wr),
       .lid_free_i       (lid_free),
@@ -300,7 +307,9 @@ module cvt_lsu_top
       .rec_valid_o      (rec_valid),
       .rec_o            (rec),
       .iss_fault_valid_o(iss_fault_valid),
-      .iss_fault_o      (iss_fault)
+      .iss_fault_o      (iss_fault),
+      .iss_limit_valid_o(iss_limit_valid),
+      .iss_limit_k_o    (iss_limit_k)
   );
 
   cvt_lsu_store #(
@@ -316,6 +325,7 @@ module cvt_lsu_top
       .req_valid_i     (req_valid),
       .req_i           (req),
       .req_ready_o     (req_ready),
+      .req_direct_o    (req_direct),
       .buf_rd_en_o     (st_rd_en),
       .buf_rd_slot_o   (st_rd_slot),
       .buf_rd_data_i   (st_rd_data),

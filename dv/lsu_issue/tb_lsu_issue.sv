@@ -37,6 +37,8 @@ module tb_lsu_issue;
   logic                        req_valid;
   lsu_req_t                    req;
   logic                        req_ready;
+  logic                        req_direct;
+  logic                        path_empty;
   logic                        lid_wr_valid;
   lsu_req_t                    lid_wr;
   logic         [ MaxLids-1:0] lid_free;
@@ -46,6 +48,8 @@ module tb_lsu_issue;
   fault_t                      rec;
   logic                        iss_fault_valid;
   lsu_fault_t                  iss_fault;
+  tag_mask_t                   limit_valid;
+  evl_t         [LsuSlots-1:0] limit_k;
 
   cvt_lsu_issue #(
       .Cfg(Cfg)
@@ -71,6 +75,7 @@ module tb_lsu_issue;
       .req_valid_o      (req_valid),
       .req_o            (req),
       .req_ready_i      (req_ready),
+      .req_direct_i     (req_direct),
       .lid_wr_valid_o   (lid_wr_valid),
       .lid_wr_o         (lid_wr),
       .lid_free_i       (lid_free),
@@ -79,8 +84,13 @@ module tb_lsu_issue;
       .rec_valid_o      (rec_valid),
       .rec_o            (rec),
       .iss_fault_valid_o(iss_fault_valid),
-      .iss_fault_o      (iss_fault)
+      .iss_fault_o      (iss_fault),
+      .iss_limit_valid_o(limit_valid),
+      .iss_limit_k_o    (limit_k)
   );
+
+  // the store path takes a load straight to the memory port while it is empty
+  assign req_direct = path_empty && !req.store;
 
   // scenario
   int                errors;
@@ -93,6 +103,7 @@ module tb_lsu_issue;
   int                t_inject_k   [MaxInstr];
   int                t_inject_at  [MaxInstr];
   int                t_ord        [MaxInstr];
+  int                t_late       [MaxInstr];
   int                fault_page   [logic      [51:0]];
   logic       [55:0] deny_lo;
   logic       [55:0] deny_hi;
@@ -249,6 +260,7 @@ module tb_lsu_issue;
   // drivers
   result_t groups      [       $];
   int      group_inst  [       $];
+  int      group_due   [       $];
   int      groups_left [MaxInstr];
   int      groups_sent [MaxInstr];
   logic    planned     [MaxInstr];
@@ -269,13 +281,15 @@ module tb_lsu_issue;
     int total;
     l = 0;
     total = 0;
+    // with t_late set, each lane has a group of its own and every group after the first
+    // waits that many cycles
     while (l < e_lanes[n].size() || total == 0) begin
       result_t beat;
       int take;
       int pos;
       beat = '0;
       beat.tag = tag_t'(n % LsuSlots);
-      take = full_beats ? 8 : 1 + ($urandom % 8);
+      take = full_beats ? 8 : (t_late[n] > 0) ? 1 : 1 + ($urandom % 8);
       pos = 0;
       while (take > 0 && l < e_lanes[n].size() && pos < 8) begin
         if (!full_beats && $urandom % 100 < 20 && pos < 7) begin
@@ -300,7 +314,7 @@ module tb_lsu_issue;
         l++;
         take--;
       end
-      if ($urandom % 100 < split_pct) begin
+      if (t_late[n] == 0 && $urandom % 100 < split_pct) begin
         result_t low;
         result_t high;
         int cut;
@@ -313,21 +327,25 @@ module tb_lsu_issue;
         end
         groups.push_back(low);
         group_inst.push_back(n);
+        group_due.push_back(0);
         groups.push_back(high);
         group_inst.push_back(n);
+        group_due.push_back(0);
         total += 2;
       end else begin
         groups.push_back(beat);
         group_inst.push_back(n);
+        group_due.push_back(cycle + t_late[n] * total);
         total++;
       end
     end
-    if (!full_beats && $urandom % 100 < 30) begin
+    if (!full_beats && t_late[n] == 0 && $urandom % 100 < 30) begin
       result_t empty;
       empty = '0;
       empty.tag = tag_t'(n % LsuSlots);
       groups.push_back(empty);
       group_inst.push_back(n);
+      group_due.push_back(0);
       total++;
     end
     groups_left[n] = total;
@@ -513,6 +531,27 @@ module tb_lsu_issue;
     last_k[n] = first_k;
   endtask
 
+  // lowest field that a squash or a deny keeps from being sent
+  function automatic int expected_limit(int n);
+    int limit;
+    limit = e_trans_k[n];
+    if (e_pmp_part[n] >= 0 && e_parts[n][e_pmp_part[n]].k < limit) begin
+      limit = e_parts[n][e_pmp_part[n]].k;
+    end
+    return limit;
+  endfunction
+
+  // highest field of row r of the destination group
+  function automatic int row_last_k(int n, int r);
+    lsu_instr_t ins;
+    int per_row;
+    int f;
+    ins = t_instr[n];
+    per_row = 64 >> ins.eew;
+    f = r >> ins.emul;
+    return ((r & ((1 << ins.emul) - 1)) * per_row + per_row - 1) * (int'(ins.nf) + 1) + f;
+  endfunction
+
   // the set of bytes performed against the plan
   task automatic check_instruction(int n);
     int   limit;
@@ -568,15 +607,24 @@ module tb_lsu_issue;
   tag_mask_t killed_seen;
   logic      offer_prev;
   logic      taken_prev;
+  logic      direct_prev;
+  lsu_req_t  req_prev;
+  int        empty_pct;
 
   task automatic drive_cycle();
     // checks at the edge
-    if (req_valid && (!offer_prev || taken_prev) && killed_seen[req.slot]) begin
-      $error("%s: new request of slot %0d offered after its kill was visible", scenario, req.slot);
+    if (req_valid && killed_seen[req.slot] && !(offer_prev && !taken_prev && direct_prev)) begin
+      $error("%s: request of slot %0d offered after its kill was visible", scenario, req.slot);
+      errors++;
+    end
+    if (offer_prev && !taken_prev && direct_prev && !(req_valid && req == req_prev)) begin
+      $error("%s: load offered at the memory port withdrawn or changed", scenario);
       errors++;
     end
     offer_prev = req_valid;
     taken_prev = req_valid && req_ready;
+    direct_prev = req_valid && req_direct;
+    req_prev = req;
     if (req_valid && req_ready) begin
       if (ord_seen[req.slot] == 0) begin
         $error("%s: request of slot %0d before its ordering input", scenario, req.slot);
@@ -631,6 +679,26 @@ module tb_lsu_issue;
         errors++;
       end
     end
+    // a row closed with a field at or above a squash or a deny has that limit exported
+    for (int s = 0; s < LsuSlots; s++) begin
+      int   n;
+      int   limit;
+      logic covered;
+      n = inst_of[s];
+      if (!slot_busy[s] || t_kill[n] >= 0 || t_inject_k[n] >= 0) continue;
+      if (alloc_valid && alloc_slot == tag_t'(s)) continue;
+      limit   = expected_limit(n);
+      covered = limit_valid[s] && int'(limit_k[s]) <= limit;
+      for (int r = 0; r < 8; r++) begin
+        if (rows_closed[s][r] && !covered && row_last_k(n, r) >= limit) begin
+          $error("%s: row %0d of instruction %0d closed before its limit %0d was exported",
+                 scenario, r, n, limit);
+          errors++;
+          break;
+        end
+      end
+    end
+
     if (rec_valid) begin
       int n;
       n = inst_of[rec.tag];
@@ -727,6 +795,7 @@ module tb_lsu_issue;
     end
 
     req_ready = ($urandom % 100) < ready_pct;
+    if (!(offer_prev && !taken_prev && direct_prev)) path_empty = ($urandom % 100) < empty_pct;
     #0.2;
   endtask
 
@@ -763,13 +832,14 @@ module tb_lsu_issue;
         groups_sent[group_inst[0]]++;
         void'(groups.pop_front());
         void'(group_inst.pop_front());
+        void'(group_due.pop_front());
       end
       if (fault_valid && fault_ready) begin
         next_record++;
       end
       if (!result_valid || result_ready) begin
         result_valid <= 1'b0;
-        if (groups.size() > 0 && ($urandom % 100) < result_pct) begin
+        if (groups.size() > 0 && group_due[0] <= cycle && ($urandom % 100) < result_pct) begin
           result_valid <= 1'b1;
           result       <= groups[0];
         end
@@ -806,6 +876,7 @@ module tb_lsu_issue;
     split_pct = 20;
     lid_max = 24;
     credit_max = 12;
+    empty_pct = 70;
     full_beats = 1'b0;
   endtask
 
@@ -830,6 +901,7 @@ module tb_lsu_issue;
     t_inject_k[count] = -1;
     t_inject_at[count] = 0;
     t_ord[count] = 0;
+    t_late[count] = 0;
     for (int i = 0; i < 512; i++) t_index[count][i] = 64'(i) << ins.eew;
     count++;
   endtask
@@ -845,10 +917,13 @@ module tb_lsu_issue;
     mask_valid = '0;
     ord_clear = '0;
     req_ready = 1'b0;
+    path_empty = 1'b0;
+    direct_prev = 1'b0;
     lid_free = '0;
     credit_ret = '0;
     groups.delete();
     group_inst.delete();
+    group_due.delete();
     credit_due.delete();
     credits_out = 0;
     killed_seen = '0;
@@ -1134,6 +1209,32 @@ module tb_lsu_issue;
     run("ordering gate, kills and faults of other sources");
   endtask
 
+  // A load killed while it waits for an ordering input that never rises is dropped, so its
+  // record passes and the next instruction runs.
+  task automatic kill_before_order();
+    clear_scenario();
+    add(unit_instr(1'b0, 3'd0, 2'd3, 2'd3, 64, 64'h0000_0000_0018_0000));
+    t_ord[count-1]  = 1 << 30;
+    t_kill[count-1] = 24;
+    add(unit_instr(1'b0, 3'd0, 2'd3, 2'd3, 64, 64'h0000_0000_0019_0000));
+    run("kill while waiting for the ordering input");
+  endtask
+
+  // The second page's leader straddles and faults, and its result comes long after the
+  // first page's. The last line of the first page waits for it and is cut below it.
+  task automatic late_straddle_fault();
+    clear_scenario();
+    add(unit_instr(1'b1, 3'd0, 2'd3, 2'd3, 64, 64'h0000_0000_001a_0fec));
+    fault_page[52'h0_0000_0000_01a1] = 1;
+    t_late[count-1] = 20;
+    add(unit_instr(1'b0, 3'd0, 2'd3, 2'd3, 64, 64'h0000_0000_001b_0fec));
+    fault_page[52'h0_0000_0000_01b1] = 1;
+    t_late[count-1] = 20;
+    add(unit_instr(1'b1, 3'd0, 2'd3, 2'd3, 64, 64'h0000_0000_001c_0fec));
+    t_late[count-1] = 20;
+    run("late straddling leader");
+  endtask
+
   task automatic random_mix(int rounds);
     clear_scenario();
     ready_pct  = 60;
@@ -1207,8 +1308,8 @@ module tb_lsu_issue;
     run("line throughput, aligned");
     $display("first line request offered %0d cycles after the first result group was taken",
              first_req - first_result - 1);
-    if (first_req - first_result - 1 > 3) begin
-      $error("issue latency above 3 cycles");
+    if (first_req - first_result - 1 > 1) begin
+      $error("issue latency above 1 cycle");
       errors++;
     end
     rate = real'(stat_bytes) / real'(last_req - first_req + 1);
@@ -1276,6 +1377,8 @@ module tb_lsu_issue;
     order_and_kill();
     exhaustion();
     kill_in_replay();
+    kill_before_order();
+    late_straddle_fault();
     random_mix(24);
     random_mix(24);
     throughput();

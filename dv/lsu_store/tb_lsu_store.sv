@@ -16,6 +16,7 @@ module tb_lsu_store;
   logic                        req_valid;
   lsu_req_t                    req;
   logic                        req_ready;
+  logic                        req_direct;
   logic         [NumBanks-1:0] rd_en;
   tag_t         [NumBanks-1:0] rd_slot;
   vreg_t        [NumBanks-1:0] rd_data;
@@ -35,6 +36,7 @@ module tb_lsu_store;
       .req_valid_i     (req_valid),
       .req_i           (req),
       .req_ready_o     (req_ready),
+      .req_direct_o    (req_direct),
       .buf_rd_en_o     (rd_en),
       .buf_rd_slot_o   (rd_slot),
       .buf_rd_data_i   (rd_data),
@@ -289,14 +291,36 @@ module tb_lsu_store;
   assign req_fire = req_valid && req_ready;
   assign mem_fire = mem_valid && mem_ready;
 
+  // The driver stands for the second issue stage. A load offered at the memory port stays
+  // there until taken. Any other request of a killed slot is withdrawn, and requests of a
+  // killed slot are never offered, so their expectations go.
+  logic held_direct_q = 1'b0;
+
+  always @(posedge clk) begin
+    held_direct_q <= req_valid && !req_ready && req_direct;
+  end
+
+  task automatic forget(int at);
+    expect_q.delete(at);
+  endtask
+
   always @(negedge clk) begin
     if (rst_n) begin
+      logic free;
+      free = !req_valid || req_fire_q;
       if (req_valid && req_fire_q) begin
         req_valid <= 1'b0;
       end
-      if ((!req_valid || req_fire_q) && drive_q.size() != 0 && ($urandom_range(
-              99
-          ) >= gap_percent)) begin
+      if (req_valid && !req_fire_q && !held_direct_q && slot[req.slot].killed) begin
+        forget(expect_q.size() - drive_q.size() - 1);
+        req_valid <= 1'b0;
+        free = 1'b1;
+      end
+      while (free && drive_q.size() != 0 && slot[drive_q[0].slot].killed) begin
+        forget(expect_q.size() - drive_q.size());
+        void'(drive_q.pop_front());
+      end
+      if (free && drive_q.size() != 0 && ($urandom_range(99) >= gap_percent)) begin
         req <= drive_q.pop_front();
         req_valid <= 1'b1;
       end
@@ -627,11 +651,14 @@ module tb_lsu_store;
     sd_rows[1] = '1;
     drain("late rows");
 
-    // killed loads not yet offered are dropped and reported
+    // killed loads queued behind stores and not yet offered are dropped and reported
     ready_percent = 20;
     set_instr(3, 1'b0, 1, 3, 3);
     set_instr(0, 1'b1, 1, 0, 3);
     for (int n = 0; n < 12; n++) begin
+      if (n % 3 == 0) begin
+        push_line(0, 1'b1, n * LineBytes, 0);
+      end
       push_line(3, 1'b0, n * LineBytes, 0);
     end
     repeat (8) @(negedge clk);
@@ -643,6 +670,36 @@ module tb_lsu_store;
     $display("kill: %0d loads dropped", dropped);
     if (dropped == 0) begin
       $error("no load of the killed slot was dropped");
+      errors++;
+    end
+
+    // Killed loads behind a store that waits for its rows never reach the path, so a live
+    // load that follows them leaves as soon as the store has left.
+    ready_percent = 100;
+    dropped = 0;
+    set_instr(1, 1'b1, 1, 3, 3);
+    set_instr(2, 1'b0, 1, 3, 3);
+    set_instr(3, 1'b0, 1, 3, 3);
+    sd_rows[1] = '0;
+    measure_start();
+    push_line(1, 1'b1, 0, 0);
+    for (int n = 0; n < 6; n++) begin
+      push_line(2, 1'b0, n * LineBytes, 0);
+    end
+    repeat (10) @(negedge clk);
+    slot[2].killed = 1'b1;
+    push_line(3, 1'b0, 0, 0);
+    repeat (10) @(negedge clk);
+    if (sent != 0) begin
+      $error("store sent before its rows were written");
+      errors++;
+    end
+    sd_rows[1] = '1;
+    drain("killed loads behind a waiting store");
+    $display("waiting store: store and live load sent %0d cycles apart, %0d loads dropped",
+             last_mem_cycle - first_mem_cycle, dropped);
+    if (sent != 2 || last_mem_cycle - first_mem_cycle > 1) begin
+      $error("live load held up behind killed loads");
       errors++;
     end
 
