@@ -992,6 +992,8 @@ module tb_lsu_agu;
       fetch_latency = FetchLatency;
       vstart = new_instr("latency_vstart", FormStrided, 1'b0, 1, 3, 8, 64'h5000, 64'd24);
       vstart.ins.vstart = 3;
+      // an unmasked instruction does not wait for the mask fetch
+      vstart.mask_delay = 20;
       submit(vstart);
       drain();
       masked = new_instr("latency_masked", FormUnit, 1'b0, 1, 3, 8, 64'h5000, 0);
