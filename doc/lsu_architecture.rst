@@ -217,6 +217,12 @@ which costs about three lifetimes of start-up, so the run itself needs a
 lifetime of at most 33 cycles. A change that adds a register on this path
 takes the cycle from another row of this table.
 
+The second beat, which carries the second page's leader or nothing, is
+accepted in cycle 5 and its result group is taken in cycle 11. The record is
+taken in cycle 12 and passed to the queue in cycle 21, two cycles after the
+last request left I2. Both come well before the last register write, so
+neither bounds the lifetime.
+
 Stores follow the same path to issue, then pass through the store path,
 which reads the store data rows from the data buffer (one cycle) and packs
 the line (one cycle) before it offers the write. A load offered by I2 while
@@ -247,16 +253,24 @@ the mask fetch. An indexed instruction also waits for its first index
 register, and offers a beat no earlier than two cycles after that register
 reaches the head of the FIFO.
 
-For ``FormUnit`` it sends page leaders only. It walks the contiguous run
-eight fields at a time and marks a field as a leader when it is the lowest
-active field with a byte in a 4 KiB page, which it finds from the page
-number of each field's first and last byte and the page of the previous
-leader. Strided forms take their field addresses from the stride multiples
-1 to 8, formed once per instruction, and the start address
-``base`` + ``vstart`` × ``stride``, formed over a few cycles. Indexed forms
-take index registers from the head of the index FIFO of operand fetch,
-pop each one when done with it (including registers that the instruction
-does not need), and only pop an entry of the slot they are working on.
+For ``FormUnit`` it sends page leaders only. A run of at most 512 bytes
+touches at most two 4 KiB pages, so the setup stages find both leaders
+without walking the run. The first active field leads the first page. The
+first stage also finds the split field, the first field with a byte in the
+second page. That field leads the second page when its segment is active,
+and otherwise the first field of the next active segment does, which the
+second stage finds with a second search of the mask. The sequencer then
+sends two beats: the first active field, and the second page's leader in the
+last beat, which carries no field when the run stays in one page or the
+first active field leads both pages. The first beat therefore leaves at the
+same time for every element width.
+
+Strided forms take their field addresses from the stride multiples 1 to 8,
+formed once per instruction, and the start address ``base`` + ``vstart`` ×
+``stride``, formed over a few cycles. Indexed forms take index registers
+from the head of the index FIFO of operand fetch, pop each one when done
+with it (including registers that the instruction does not need), and only
+pop an entry of the slot they are working on.
 
 A field whose bytes pass 2^64 is reported on ``agu_fault_*`` with cause 4 or
 6 and its address as tval. Neither it nor any later field is sent, and the
@@ -287,20 +301,55 @@ is passed on. ``rows_closed_o[s]`` marks the rows of slot s for which issue
 will send no further request. It is cleared at allocation, only gains bits,
 and is all ones no later than the cycle of ``rec_valid_o`` for the slot.
 
+``iss_limit_k_o[s]``, valid while ``iss_limit_valid_o[s]`` is high, is the
+lowest field of slot s that issue will never send. It is the lowest of the
+first squashed lane, the first denied field and the fault that the queue
+reports on ``slot_o[s]``, and comes from a register. A squash or a deny
+closes rows only when the record is passed, at least one cycle after it has
+reached the limit, so the limit is visible no later than the rows it closes.
+A flushed instruction returns every lane squashed, so the limit of a Flush
+record is its first sent field. The load path cuts its register writes at
+the lower of this limit and the queue's fault.
+
 Line path
 ~~~~~~~~~
 
 ``FormUnit`` instructions take the line path. Only leaders were translated,
-so issue keeps the physical page of the latest leader (from ``pa``, or
-``pa2`` when the leader straddles) and forms the physical address of every
-other byte from its page offset. The walker starts from a leader in the
-cycle in which the leader's result is offered, so the first line of a page
-is built in that cycle and registered in I1. It walks the run one line a
-cycle, with the byte enables of the active fields below any known fault, and sends one
-``ReqLine`` request per line of a plain run, or one ``ReqSeg`` request per
-line of a segment run. ``grp_off`` gives the line's virtual address minus
-``base``, so line byte j is byte ``grp_off`` + j of the group in memory
-order, from which the store and load paths find rows and offsets.
+so the line walker keeps the physical page of each of the two pages that a
+run can touch (from ``pa``, or ``pa2`` when the leader straddles) and forms
+the physical address of every other byte from its page offset. It walks the
+run one line a cycle, with the byte enables of the active fields below any
+known fault, and sends one ``ReqLine`` request per line of a plain run, or
+one ``ReqSeg`` request per line of a segment run. ``grp_off`` gives the
+line's virtual address minus ``base``, so line byte j is byte ``grp_off`` + j
+of the group in memory order, from which the store and load paths find rows
+and offsets.
+
+Three setup stages, started in the cycle after the allocation pulse, prepare
+the first line, the byte bounds and the first segments of each slot. The
+walker is armed with the next ``FormUnit`` instruction in ring order once its
+setup is done, its mask has arrived when it is masked, and the walker has
+finished the instruction before, so the byte enables of the first line are
+ready before any result of the instruction arrives. Element instructions and
+killed slots are passed over. An armed walker does not hold up the element
+path, which serves older instructions until the walker has taken a result
+group of its own instruction.
+
+A result group of the armed instruction is decoded straight from the result
+port when no other group waits in issue, and from the head of the group
+queue otherwise. The page of each lane follows from its field index and the
+base, and each lane that is not squashed gives the physical page of its page,
+and of the next one when it straddles. A line whose page becomes known in a
+cycle is built in that cycle and registered in I1, so the first line of an
+idle walker is offered at the memory port two cycles after its leader's
+result (cycle 12 of the Main path table).
+
+The last line of the first page can hold the first part of a field that
+straddles into the second page, which is that page's leader. The line waits
+until that leader's result has been taken, or until the instruction's
+results have ended. A squashed leader gives no page. Its squash sets the
+slot's fault limit, which cuts the line below the squashed field two cycles
+later, and the line is then sent without the field's first part.
 
 Element path
 ~~~~~~~~~~~~
@@ -370,20 +419,28 @@ PMP check and replay
 ~~~~~~~~~~~~~~~~~~~~
 
 Issue has two stages. In I1 it builds the request and offers its range
-(first to last enabled byte) on ``pmp_valid_o`` and ``pmp_o``. In I2 it takes
-``pmp_deny_i``. An allowed request leaves I2 once ``ord_clear_i`` of its
-slot is high. A load that finds the store path empty is offered at the
-memory port from I2 in that cycle. Every other request passes to the store
-path, which keeps program order, and I1 holds behind a request that cannot
-leave. An offered request stays on the port until it is taken, even
-when a fault or a kill arrives meanwhile. A denied request of one part is reported on ``iss_fault_*``
-with cause 5 or 7, its field, ``part2`` when the part is not the field's
-first byte, and ``tval_valid`` clear, and the slot stops. A denied request of
-several parts is replayed from I1 one part at a time in field order. The
-parts below the first denied one are sent and the first denied part faults.
-Replay costs a cycle per part and is rare, because PMP regions are normally
-much larger than a line. No request carries a byte of a field at or above
-the lowest fault known in the cycle before it leaves I2. A fault reported in
+(first to last enabled byte) on ``pmp_valid_o`` and ``pmp_o``. In I2 it
+takes ``pmp_deny_i``. An allowed request leaves I2 once the ordering bit of
+its slot was high in the cycle before (``ord_clear_i`` registered), so a
+request is never offered in the cycle in which its ordering bit rises. A
+load that finds the store path empty is offered at the memory port from I2
+in that cycle. Every other request passes to the store path, which keeps
+program order, and I1 holds behind a request that cannot leave. A load
+offered at the memory port stays offered until it is taken, even when a
+fault or a kill arrives meanwhile. A request offered to the store path but
+not yet taken is checked again in every cycle, so it is dropped once its
+slot's ``killed`` bit is high (from the cycle after the kill) and is cut by
+a fault that arrives meanwhile. A killed request is dropped whatever its
+ordering bit. Identifiers and credits are taken only as a request leaves I2,
+so a dropped request holds none. A denied request of one part is reported on
+``iss_fault_*`` with cause 5 or 7, its field, ``part2`` when the part is not
+the field's first byte, and ``tval_valid`` clear, and the slot stops. A
+denied request of several parts is replayed from I1 one part at a time in
+field order. The parts below the first denied one are sent and the first
+denied part faults. Replay costs a cycle per part and is rare, because PMP
+regions are normally much larger than a line. No request carries a byte of a
+field at or above the lowest fault known in the cycle before it is first
+offered at the memory port or taken by the store path. A fault reported in
 the cycle a load request leaves (a response error or a translation record of
 the same instruction) can therefore be below the request. Such a request is
 sent, and its data is never written to a register, because register writes
@@ -393,8 +450,8 @@ of a fault.
 Load identifiers and response credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A load request takes a free identifier in I1 and writes the request into the
-load path's identifier table on ``lid_wr_*`` in the cycle it leaves issue.
+A load request takes the lowest free identifier and writes the request into
+the load path's identifier table on ``lid_wr_*`` in the cycle it leaves I2.
 The load path frees identifiers on ``lid_free_o``, after the response is
 unpacked or after the store path reports a dropped load on ``lid_drop_*``.
 Issue holds ``Cfg.load_ids`` identifiers.
@@ -409,16 +466,30 @@ Store path
 ----------
 
 Requests pass through the store path in order, except a load that finds it
-empty, which I2 offers at the memory port directly. A store waits until
-the rows it needs are in ``sd_rows_i``, reads them from the data buffer (one
-synchronous read per bank, data in the next cycle) and packs its bytes into
-the line, with a rotator for ``ReqLine``, eight fields a cycle for
-``ReqSeg``, and part placement for ``ReqElem``. Loads pass with zero data. A
-load of a killed slot that has not yet been offered at the memory port is
-dropped and its identifier reported on ``lid_drop_*``. A request offered at
-the memory port stays offered until taken. ``st_busy_o[s]`` is high from the
-cycle after a request of slot s leaves issue until the cycle after it is
-taken at the memory port, and is computed from registered state only.
+empty, which I2 offers at the memory port directly. The store path tells
+issue on ``req_direct_o`` that it would pass the offered request straight to
+the memory port, and then gives the port's ready as its own. A store waits
+until the rows it needs are in ``sd_rows_i``, reads them from the data
+buffer (one synchronous read per bank, data in the next cycle) and packs its
+bytes into the line, with a rotator for ``ReqLine``, eight fields a cycle
+for ``ReqSeg``, and part placement for ``ReqElem``. Loads pass with zero
+data. A load of a killed slot that has not yet been offered at the memory
+port is dropped and its identifier reported on ``lid_drop_*``. A request
+offered at the memory port stays offered until taken. ``st_busy_o[s]`` is
+high from the cycle after a request of slot s leaves issue until the cycle
+after it is taken at the memory port, and is computed from registered state
+only.
+
+A store that waits for its rows waits in the request stage, which holds one
+request, so the requests behind it wait in I2, where a kill drops them in the
+cycle after it. Killed loads that already passed the request stage are
+dropped at the head of the output queue, one a cycle, because ``lid_drop_*``
+reports one identifier a cycle. They sit only behind older requests. A live
+request behind them belongs to an instruction accepted after the kill, which
+reaches the store path at least 12 cycles later, so it can meet them only
+when the memory port has held an older request for that long, and then
+waits at most one cycle for each of them (five at most, in the request
+stage, the pack stage and the three queue entries).
 
 Load path
 ---------
@@ -598,6 +669,8 @@ Interfaces between units
      - translation record passed on once issue is done with the slot
    * - ``iss_fault_valid_o``, ``iss_fault_o``
      - PMP deny (``tval_valid`` clear)
+   * - ``iss_limit_valid_o[s]``, ``iss_limit_k_o[s]``
+     - lowest field of slot s that issue will never send, registered
    * - ``pmp_valid_o``, ``pmp_o``
      - PMP check, answered by ``pmp_deny_i`` in the next cycle
 
@@ -607,6 +680,9 @@ Interfaces between units
 
    * - signal
      - meaning
+   * - ``req_direct_o``
+     - the offered load would go straight to the memory port, which the
+       path finds empty
    * - ``st_busy_o[s]``
      - a request of slot s is held in the store path
    * - ``lid_drop_valid_o``, ``lid_drop_o``
