@@ -120,6 +120,7 @@ module cvt_lsu_top
   logic                      req_valid;
   lsu_req_t                  req;
   logic                      req_ready;
+  logic                      req_direct;
   logic                      lid_wr_valid;
   lsu_req_t                  lid_wr;
   logic       [ MaxLids-1:0] lid_free;
@@ -296,6 +297,7 @@ module cvt_lsu_top
       .req_valid_o      (req_valid),
       .req_o            (req),
       .req_ready_i      (req_ready),
+      .req_direct_i     (req_direct),
       .lid_wr_valid_o   (lid_wr_valid),
       .lid_wr_o         (lid_wr),
       .lid_free_i       (lid_free),
@@ -304,11 +306,10 @@ module cvt_lsu_top
       .rec_valid_o      (rec_valid),
       .rec_o            (rec),
       .iss_fault_valid_o(iss_fault_valid),
-      .iss_fault_o      (iss_fault)
+      .iss_fault_o      (iss_fault),
+      .iss_limit_valid_o(iss_limit_valid),
+      .iss_limit_k_o    (iss_limit_k)
   );
-
-  assign iss_limit_valid = '0;
-  assign iss_limit_k = '0;
 
   cvt_lsu_store #(
       .Cfg      (Cfg),
@@ -323,6 +324,7 @@ module cvt_lsu_top
       .req_valid_i     (req_valid),
       .req_i           (req),
       .req_ready_o     (req_ready),
+      .req_direct_o    (req_direct),
       .buf_rd_en_o     (st_rd_en),
       .buf_rd_slot_o   (st_rd_slot),
       .buf_rd_data_i   (st_rd_data),
