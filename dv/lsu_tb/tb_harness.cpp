@@ -1235,7 +1235,11 @@ void Harness::register_write(const Sample &s) {
       fail(format("register write of instruction %u offered after its kill", op->id));
     return;
   }
-  if (op->xflushed) return;
+  // translation squashes every lane of a flushed instruction, so none of its bytes was loaded
+  if (op->xflushed) {
+    if (s.rfwr_be) fail(format("register write of instruction %u, which translation flushed, enables bytes", op->id));
+    return;
+  }
   if (op->cpl_offered) fail(format("register write of instruction %u after its completion record", op->id));
   if (op->in.store) fail(format("register write of store %u", op->id));
   unsigned row = s.rfwr_vreg;

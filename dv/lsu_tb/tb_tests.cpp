@@ -722,6 +722,62 @@ static Register rows("rows_before_record", "every row of multi-row loads written
   return done(h);
 });
 
+// Bytes of fields at or above the reported fault still hold the register's old value.
+static bool old_bytes_kept(Harness &h, const std::vector<VecOp *> &ops) {
+  bool ok = true;
+  for (VecOp *v : ops) {
+    if (v->killed || v->dropped || v->xflushed) continue;
+    if (!v->plan.fault.valid) {
+      std::printf("instruction %u: no fault planned\n", v->id);
+      ok = false;
+      continue;
+    }
+    unsigned bad = 0;
+    for (const lsum::Field &fd : v->plan.fields) {
+      if (fd.k < v->plan.stop_k) continue;
+      for (unsigned b = 0; b < v->in.size(); ++b) {
+        unsigned at = fd.row * lsum::kRegBytes + fd.row_byte + b;
+        bad += v->image[at / 64][at % 64] != v->ops.old[at / 64][at % 64];
+      }
+    }
+    if (bad) {
+      std::printf("instruction %u (%s): %u bytes at or above field %u changed\n", v->id, v->in.text().c_str(), bad,
+                  v->plan.stop_k);
+      ok = false;
+    }
+  }
+  (void)h;
+  return ok;
+}
+
+static Register l15("l15_fault_keeps_old_bytes",
+                    "loads whose upper page faults, over buffer rows of earlier loads, and loads flushed behind them",
+                    [](uint64_t seed) {
+  bool ok = true;
+  uint64_t flushes = 0;
+  for (unsigned n = 0; n < 8; ++n) {
+    Harness h("l15_fault_keeps_old_bytes", seed * 8 + n);
+    world(h);
+    hazards(h);
+    h.knobs.rfwr_ready_p = 0.7;
+    h.knobs.commit_p = 0.1;
+    h.knobs.op_lat_min = h.knobs.op_lat_max = 16;
+    h.knobs.record_delay_max = 40;
+    for (unsigned p = 0; p < 4; ++p) add(h, unit(false, 3, 64, kVa + 0x2000 + p * 0x200, 3));
+    Instr in = unit(false, n % 4, 0, kVa + 9 * 4096 - 0x100 - 0x40 * (n / 4) - 3 * (n % 2), 3);
+    in.evl = vlmax(in);
+    VecOp *cut = add(h, in);
+    Instr late = unit(false, 3, 64, kVa + 0x5000, 3);
+    late.masked = true;
+    VecOp *behind = add(h, late);
+    ok = done(h) && ok;
+    ok = old_bytes_kept(h, {cut}) && ok;
+    flushes += behind->xflushed;
+  }
+  std::printf("l15_fault_keeps_old_bytes: %" PRIu64 " loads flushed behind a faulting one\n", flushes);
+  return ok && flushes > 0;
+});
+
 static Register l5("l5_coalesced_gather", "gathers of one line with permuted, repeated and masked indices",
                    [](uint64_t seed) {
   Harness h("l5_coalesced_gather", seed);
