@@ -78,6 +78,7 @@ module cvt_lsu_top
   tag_t                      alloc_slot;
   logic                      free_valid;
   tag_t                      free_slot;
+  tag_t                      head;
   lsu_slot_t  [LsuSlots-1:0] slot;
   instr_t     [LsuSlots-1:0] slot_instr;
   logic                      first_hold;
@@ -119,11 +120,14 @@ module cvt_lsu_top
   logic                      req_valid;
   lsu_req_t                  req;
   logic                      req_ready;
+  logic                      req_direct;
   logic                      lid_wr_valid;
   lsu_req_t                  lid_wr;
   logic       [ MaxLids-1:0] lid_free;
   logic       [         1:0] seg_credit_ret;
   rows_t      [LsuSlots-1:0] rows_closed;
+  tag_mask_t                 iss_limit_valid;
+  evl_t       [LsuSlots-1:0] iss_limit_k;
 
   // store path
   tag_mask_t                 st_busy;
@@ -173,6 +177,7 @@ module cvt_lsu_top
       .alloc_slot_o     (alloc_slot),
       .free_valid_o     (free_valid),
       .free_slot_o      (free_slot),
+      .head_o           (head),
       .slot_o           (slot),
       .slot_instr_o     (slot_instr),
       .first_hold_o     (first_hold),
@@ -292,6 +297,7 @@ module cvt_lsu_top
       .req_valid_o      (req_valid),
       .req_o            (req),
       .req_ready_i      (req_ready),
+      .req_direct_i     (req_direct),
       .lid_wr_valid_o   (lid_wr_valid),
       .lid_wr_o         (lid_wr),
       .lid_free_i       (lid_free),
@@ -300,7 +306,9 @@ module cvt_lsu_top
       .rec_valid_o      (rec_valid),
       .rec_o            (rec),
       .iss_fault_valid_o(iss_fault_valid),
-      .iss_fault_o      (iss_fault)
+      .iss_fault_o      (iss_fault),
+      .iss_limit_valid_o(iss_limit_valid),
+      .iss_limit_k_o    (iss_limit_k)
   );
 
   cvt_lsu_store #(
@@ -316,6 +324,7 @@ module cvt_lsu_top
       .req_valid_i     (req_valid),
       .req_i           (req),
       .req_ready_o     (req_ready),
+      .req_direct_o    (req_direct),
       .buf_rd_en_o     (st_rd_en),
       .buf_rd_slot_o   (st_rd_slot),
       .buf_rd_data_i   (st_rd_data),
@@ -337,6 +346,7 @@ module cvt_lsu_top
       .rst_ni          (rst_ni),
       .alloc_valid_i   (alloc_valid),
       .alloc_slot_i    (alloc_slot),
+      .head_i          (head),
       .slot_i          (slot),
       .slot_instr_i    (slot_instr),
       .mask_i          (mask),
@@ -351,6 +361,8 @@ module cvt_lsu_top
       .rows_closed_i   (rows_closed),
       .lid_drop_valid_i(lid_drop_valid),
       .lid_drop_i      (lid_drop),
+      .limit_valid_i   (iss_limit_valid),
+      .limit_k_i       (iss_limit_k),
       .buf_wr_en_o     (ld_wr_en),
       .buf_wr_slot_o   (ld_wr_slot),
       .buf_wr_data_o   (ld_wr_data),
