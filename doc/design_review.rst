@@ -566,3 +566,138 @@ specification or the architecture, and covered as shown.
        are now met. Aligned unit-stride loads still miss their figure (see
        the README's known issues).
      - system testbench targets (``make test``)
+
+Review of the slot lifetime changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The changes that shorten a slot's lifetime (a load offered at the memory
+port from the second issue stage, the line walker started by a leader's
+result, oldest-first register writes, the completion record offered in the
+cycle of the last register write, the slot freed in the cycle its record is
+taken) and the byte enables cut at the fault were reviewed against the
+requirements and the updated interface specification and architecture
+before their RTL was written, in the same way as the plan. The reviewer had
+not seen the RTL. Findings marked as already met were found in the RTL
+afterwards to hold, and each has a test that shows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix, or reason for none
+     - test or run
+   * - R1
+     - A commit or kill that names a slot in the cycle its record is taken
+       sets the committed or killed bit after the slot is freed, so the
+       slot's next instruction could start with it.
+     - high
+     - Commit and kill act only on slots that are not freed in that cycle,
+       and a slot's state is cleared when it is freed. A kill that names the
+       freed slot still kills every younger one. Units already read the
+       valid bit first, so no carry-over was seen before the fix.
+     - ``take_cycle`` (queue testbench), queue proof ``slot_clean_a``
+   * - R2
+     - A load offered from I2 in the cycle its ordering input rises reaches
+       the data cache together with the older scalar store it must follow.
+     - high
+     - I2 uses the ordering input as registered in the cycle before.
+     - issue testbench, ``replay_order_drop``
+   * - R3
+     - With loads offered from I2, a killed load could still be offered
+       after its kill, and a killed load that waits in I2 for an ordering
+       input that never rises holds its slot and the first-beat hold for
+       ever.
+     - high
+     - I2 drops a request of a killed slot whatever its ordering input, and
+       nothing new of a killed slot leaves I2. Identifiers and credits are
+       taken only as a request leaves I2, so none has to be returned.
+     - ``kill while waiting for the ordering input`` (issue testbench)
+   * - R4
+     - Issue closes the rows above a squashed lane when it takes the lane,
+       but the queue learns the fault only from the translation record, so
+       a row above the squash could be written with stale bytes, and a
+       Flush names no field.
+     - high
+     - Issue exports its per-slot limit (squash, PMP deny, known faults),
+       visible no later than the rows it closes. The register write cut uses
+       the lowest of that limit, the queue's fault and the load path's own
+       lowest response error. A Flush record comes with every lane squashed,
+       so the limit covers it.
+     - ``l15_fault_keeps_old_bytes``, ``stale_fill``, ``test_stale`` (load
+       testbench), issue testbench limit check
+   * - R5
+     - A line walker that starts early could build the line holding the
+       first part of the next page's leader before that leader's result,
+       so a store would write the first part of a field whose page faults.
+     - high
+     - The last line of a page waits for the next page's leader, and a
+       squashed leader cuts it through issue's limit.
+     - ``late straddling leader``, ``straddling leaders`` (issue testbench)
+   * - R6
+     - A record that becomes ready through the last register write could be
+       offered for a killed slot after its kill.
+     - medium
+     - None needed: a kill stops the record from the kill cycle on, the new
+       term included, and a record already offered keeps the port.
+     - ``kill_last_write`` (queue testbench)
+   * - R7
+     - The architecture said the address generator walks a unit-stride run
+       eight fields at a time, which would take 64 windows at EEW 8.
+     - medium
+     - Wording: the setup stages find both leaders of the run. EEW 8 and 64
+       reach the same rate.
+     - ``unit_load_e8``, ``unit_load_e64`` (system testbench)
+   * - R8
+     - The two documents stated the time of the byte enable cut differently.
+     - medium
+     - The interface states the rule at the ports, with the exception for a
+       row whose responses all came before the error response. The
+       architecture cuts at the fault visible in the cycle the row is read.
+     - register byte check of the block and system testbenches
+   * - R9
+     - A segment line waiting in the response buffer for a partner line that
+       is killed, dropped or never sent would hold its identifier and credit.
+     - medium
+     - None needed: a kill skips the waiting line, a dropped partner counts
+       as arrived with an error, and a line never sent has no entry.
+     - ``test_segment_partner`` (load testbench), credit check at the end of
+       every load testbench run
+   * - R10
+     - ``op_busy_o`` did not cover operand requests still to be made, so a
+       retired slot could be freed before them.
+     - medium
+     - Operand fetch leaves a slot in the cycle it is freed, and
+       ``op_busy_o`` also covers index registers left to fetch for a live
+       slot. The second term was found missing in the small configuration,
+       where it caused a hang.
+     - ``early retire`` (operand testbench), ``random_long`` in the small
+       configuration
+   * - R11
+     - The tag free rule read as broken when the record and the last write
+       are transferred in the cycle of the free.
+     - low
+     - Wording: the tag is free for a new instruction from the next cycle.
+     - none (wording)
+   * - R12
+     - The budget text gave the start-up cost of the measured run wrongly,
+       and the load latency row still routed loads through the store path.
+     - low
+     - Wording: the run takes about 8L + 24 cycles, so L must be at most 33.
+     - ``unit_load_e64`` lifetime figure (system testbench)
+   * - R13
+     - Three sentences of the interface disagreed with the rule that a
+       load request above a same-cycle response error may be sent.
+     - low
+     - Wording aligned: only a response error can be reported in the cycle
+       a request above it is offered.
+     - ``stale_late_request``
+   * - R14
+     - ``ld_idle`` of a killed slot read as waiting for rows it never
+       writes, and ``pmp_deny_i`` was only advised to come from a register.
+     - low
+     - Wording: rows of a killed slot are not waited for, and
+       ``pmp_deny_i`` must come from a register.
+     - none (wording)
