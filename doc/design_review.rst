@@ -604,7 +604,9 @@ afterwards to hold, and each has a test that shows it.
        the data cache together with the older scalar store it must follow.
      - high
      - I2 uses the ordering input as registered in the cycle before.
-     - issue testbench, ``replay_order_drop``
+     - ``ordering gate, kills and faults of other sources`` (issue
+       testbench, which fails a request offered before a cycle with the
+       ordering input high)
    * - R3
      - With loads offered from I2, a killed load could still be offered
        after its kill, and a killed load that waits in I2 for an ordering
