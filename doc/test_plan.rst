@@ -532,16 +532,15 @@ so a byte that a store may or may not have written is carried forward. A load
 checks each byte against the set, and the final memory is compared byte by
 byte.
 
-The register bytes follow a stricter rule than the interface specification,
-which lets a load write any value at or above its fault. An enabled byte of a
+The register bytes follow the interface specification. An enabled byte of a
 register write may carry only data that the load read for that byte's own
 field, so the byte enables are cut at the lowest fault, counted by field index
 (segment × NF + field), and every byte of a field at or above it keeps its old
-value. The one exception is a row written before the fault became known, which
-can happen only when the fault is a response error on a lower line whose
-response came back after the row's own. Such a row may hold, in the bytes of
-fields above the error, the value at each field's own address. A byte of the
-faulting field, or of a field whose own address faults, is never enabled.
+value. The one exception is a response error. A row whose own load responses
+were all transferred before the response with the error may hold, in the bytes
+of fields above the error, the value at each field's own address, however late
+the row is written. A byte of the faulting field, or of a field whose own
+address faults, is never enabled.
 
 Port models
 ~~~~~~~~~~~
@@ -607,8 +606,11 @@ transfers happen:
 - register writes touch body bytes only, each row at most once,
 - every enabled register byte holds the model's value for its field, or
   keeps its old value as above. A byte above a response error may hold the
-  value at its own address only if its row's write was first offered no later
-  than the cycle in which the error response was taken. Loads that end with a
+  value at its own address only if every response of its row was taken before
+  the cycle in which the error response was taken. A response counts for a
+  row when every byte it carries belongs to the load's own fields and it
+  carries a whole part of a field in that row, so a line that two loads in
+  flight read alike counts for both. Loads that end with a
   trap, a trim or a flush are held to this rule, and so are the writes that a
   killed load made before its kill, which are compared with memory at the
   load's place in the program. A wrong register byte is reported and the run

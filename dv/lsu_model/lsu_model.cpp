@@ -324,6 +324,21 @@ const Field *field_at(const Plan &p, unsigned group_byte) {
   return nullptr;
 }
 
+unsigned response_rows(const Plan &p, uint64_t line, uint64_t be) {
+  uint64_t own = 0;
+  unsigned rows = 0;
+  for (const Field &fd : p.fields) {
+    if (!fd.translated) continue;
+    for (const Part &pt : fd.parts) {
+      if (pt.pa / kLineBytes != line) continue;
+      uint64_t bytes = ((1ull << pt.bytes) - 1) << (pt.pa % kLineBytes);
+      own |= bytes;
+      if ((be & bytes) == bytes) rows |= 1u << fd.row;
+    }
+  }
+  return (be & ~own) == 0 ? rows : 0;
+}
+
 void apply_store(const Plan &p, Memory &mem) {
   for (const MemWrite &w : p.writes) {
     if (w.maybe) {

@@ -153,7 +153,7 @@ struct Field {
 };
 
 // A kept byte above a response error may instead hold early, the value at its field's own
-// address, when its row was written before the error response was taken.
+// address, when every response of its row was taken before the error response.
 struct Expect {
   enum Kind : uint8_t { Keep, Value };
   Kind kind = Keep;
@@ -208,6 +208,10 @@ std::array<Expect, kGroupBytes> load_expect(const Plan &p, const Memory &mem);
 
 // the field whose body holds a byte of the destination group, if any
 const Field *field_at(const Plan &p, unsigned group_byte);
+
+// rows that a load response of this line carries a whole part of, or none when the response
+// holds a byte outside the plan's parts
+unsigned response_rows(const Plan &p, uint64_t line, uint64_t be);
 
 // store effect on memory in program order
 void apply_store(const Plan &p, Memory &mem);

@@ -621,6 +621,7 @@ void System::sample() {
         x->written[row * 64 + b] = true;
       }
       x->row_offer[row] = rfwr_since_;
+      if (trace_) std::printf("%" PRIu64 " register write tag %u row %u be %s\n", cycle, tag, row, hex(be).c_str());
       x->first_rfwr_cycle = std::min(x->first_rfwr_cycle, cycle);
       if (!x->expect_bytes.empty()) {
         std::string first;
@@ -697,11 +698,16 @@ void System::sample() {
     mem_stall_ = false;
   }
   if (rsp_valid_ && d.mem_rsp_ready_o) {
-    // the cycle in which a load learns of its reported response error
+    // the cycle in which a load learns of its reported response error, and of each row's
+    // responses. A line that two loads read alike counts for both.
     const Load &l = loads_[rsp_lid_];
+    if (trace_) std::printf("%" PRIu64 " response lid %u%s\n", cycle, rsp_lid_, l.err ? " error" : "");
     for (Insn *x : holder_) {
-      if (!l.err || !x || x->in.store || x->cpl_offer_cycle != UINT64_MAX) continue;
-      if (x->plan.fault.source != lsum::Source::Response) continue;
+      if (!x || x->in.store || x->cpl_offer_cycle != UINT64_MAX) continue;
+      unsigned rows = lsum::response_rows(x->plan, l.line, l.be);
+      for (unsigned r = 0; r < lsum::kGroupRegs; ++r)
+        if ((rows >> r) & 1) x->row_response[r] = cycle;
+      if (!l.err || x->plan.fault.source != lsum::Source::Response) continue;
       uint64_t pa = x->plan.field(x->plan.fault.k)->parts[x->plan.fault.part].pa;
       if (pa / 64 == l.line && ((l.be >> (pa % 64)) & 1)) x->error_cycle = cycle;
     }
@@ -842,8 +848,8 @@ void System::check_insn(Insn *x) {
 }
 
 // An enabled byte may carry only what the load read for that byte's own field. A byte at or
-// above the reported fault is kept, except that a row offered before the response error was
-// taken may hold the value at each clean field's own address.
+// above the reported fault is kept, except that a row whose responses were all taken before
+// the response error may hold the value at each clean field's own address.
 unsigned System::check_row(Insn *x, const lsum::Expect *e, unsigned row, bool complete, std::string &first) {
   unsigned bad = 0;
   for (unsigned b = 0; b < 64; ++b) {
@@ -854,7 +860,7 @@ unsigned System::check_row(Insn *x, const lsum::Expect *e, unsigned row, bool co
     auto holds = [&](const std::vector<uint8_t> &vals) {
       return std::find(vals.begin(), vals.end(), got) != vals.end();
     };
-    bool ok = w.kind == lsum::Expect::Value ? holds(w.values) : holds(w.early) && x->row_offer[row] <= x->error_cycle;
+    bool ok = w.kind == lsum::Expect::Value ? holds(w.values) : holds(w.early) && x->row_response[row] < x->error_cycle;
     if (ok) continue;
     if (bad++ > 0 || !first.empty()) continue;
 
@@ -863,9 +869,9 @@ unsigned System::check_row(Insn *x, const lsum::Expect *e, unsigned row, bool co
     if (w.kind == lsum::Expect::Value && complete) want = hex(w.values.front());
     if (w.kind == lsum::Expect::Value && !complete) want += " or " + hex(w.values.front());
     if (w.kind == lsum::Expect::Keep && !w.early.empty())
-      want += " (its own value " + hex(w.early.front()) + " only in a row offered by cycle " +
-              std::to_string(x->error_cycle) + ", the error response, offered in cycle " +
-              std::to_string(x->row_offer[row]) + ")";
+      want += " (its own value " + hex(w.early.front()) + " only in a row whose responses all came before cycle " +
+              std::to_string(x->error_cycle) + ", the error response, its last in cycle " +
+              std::to_string(x->row_response[row]) + ", offered in cycle " + std::to_string(x->row_offer[row]) + ")";
     first = "row " + std::to_string(row) + " byte " + std::to_string(b) + " of " +
             (fd ? "field " + std::to_string(fd->k) : std::string("no field")) + " written " + hex(got) +
             ", expected " + want;

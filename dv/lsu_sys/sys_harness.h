@@ -95,6 +95,7 @@ struct Insn {
   uint8_t rows_written = 0;
   std::array<uint64_t, lsum::kGroupRegs> row_offer{};  // first offer of each row's write
   uint64_t error_cycle = UINT64_MAX;  // the error response of the faulting part taken
+  std::array<uint64_t, lsum::kGroupRegs> row_response{};  // last response taken with a part of each row
   std::vector<lsum::Expect> expect_bytes;  // kept for a load out of the program, whose writes may still arrive
   uint8_t data_rows_requested = 0;
   bool mask_requested = false;

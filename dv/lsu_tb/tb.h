@@ -114,6 +114,7 @@ struct VecOp {
   std::array<unsigned, lsum::kGroupRegs> row_writes{};
   std::array<uint64_t, lsum::kGroupRegs> row_offer{};  // first offer of each row's write
   uint64_t error_cycle = UINT64_MAX;  // the error response of the faulting part taken
+  std::array<uint64_t, lsum::kGroupRegs> row_response{};  // last response taken with a part of each row
   std::vector<lsum::Expect> expect;  // kept for a killed load, whose writes may still arrive
 
   // operand requests

@@ -1022,10 +1022,14 @@ void Harness::update(const Sample &s) {
     trace(format("response lid %u%s", rsp_.lid, rsp_.err ? " error" : ""));
     if (log_memory) mem_log.push_back({cycle, true, rsp_.err, rsp_.line, rsp_.be, rsp_.lid});
 
-    // the cycle in which a load learns of its reported response error
+    // the cycle in which a load learns of its reported response error, and of each row's
+    // responses. A line that two loads read alike counts for both.
     for (VecOp *v : owner_) {
-      if (!rsp_.err || !v || v->in.store || v->cpl_offered) continue;
-      if (v->plan.fault.source != lsum::Source::Response) continue;
+      if (!v || v->in.store || v->cpl_offered) continue;
+      unsigned rows = lsum::response_rows(v->plan, rsp_.line, rsp_.be);
+      for (unsigned r = 0; r < lsum::kGroupRegs; ++r)
+        if ((rows >> r) & 1) v->row_response[r] = cycle;
+      if (!rsp_.err || v->plan.fault.source != lsum::Source::Response) continue;
       uint64_t pa = v->plan.field(v->plan.fault.k)->parts[v->plan.fault.part].pa;
       if (pa / 64 == rsp_.line && ((rsp_.be >> (pa % 64)) & 1)) v->error_cycle = cycle;
     }
@@ -1305,8 +1309,8 @@ void Harness::note_write(VecOp &v, const Sample &s) {
 }
 
 // An enabled byte may carry only what the load read for that byte's own field. A byte at or
-// above the reported fault is kept, except that a row offered before the response error was
-// taken may hold the value at each clean field's own address.
+// above the reported fault is kept, except that a row whose responses were all taken before
+// the response error may hold the value at each clean field's own address.
 unsigned Harness::check_row(VecOp &v, const Expect *e, unsigned row, bool complete) {
   unsigned bad = 0;
   for (unsigned b = 0; b < 64; ++b) {
@@ -1317,16 +1321,16 @@ unsigned Harness::check_row(VecOp &v, const Expect *e, unsigned row, bool comple
     auto holds = [&](const std::vector<uint8_t> &vals) {
       return std::find(vals.begin(), vals.end(), got) != vals.end();
     };
-    bool ok = x.kind == Expect::Value ? holds(x.values) : holds(x.early) && v.row_offer[row] <= v.error_cycle;
+    bool ok = x.kind == Expect::Value ? holds(x.values) : holds(x.early) && v.row_response[row] < v.error_cycle;
     if (ok || bad++ >= 4) continue;
 
     std::string want = format("kept 0x%02x", v.ops.old[row][b]);
     if (x.kind == Expect::Value && complete) want = format("0x%02x", x.values.front());
     if (x.kind == Expect::Value && !complete) want += format(" or 0x%02x", x.values.front());
     if (x.kind == Expect::Keep && !x.early.empty())
-      want += format(" (its own value 0x%02x only in a row offered by cycle %" PRIu64
-                     ", the error response, offered in cycle %" PRIu64 ")",
-                     x.early.front(), v.error_cycle, v.row_offer[row]);
+      want += format(" (its own value 0x%02x only in a row whose responses all came before cycle %" PRIu64
+                     ", the error response, its last in cycle %" PRIu64 ", offered in cycle %" PRIu64 ")",
+                     x.early.front(), v.error_cycle, v.row_response[row], v.row_offer[row]);
     const lsum::Field *fd = lsum::field_at(v.plan, at);
     std::string field = fd ? format("field %u", fd->k) : "no field";
     std::string state = std::string(v.xflushed ? ", flushed" : "") + (v.killed ? ", killed" : "");
