@@ -660,6 +660,15 @@ operations, about a quarter of them scalar, and ``random_long`` holds 3,000. ``m
    * - ``rows_before_record``
      - ordered gathers over two rows alternating with one-segment gathers of
        five fields, every row written before the completion record
+   * - ``response_error_rows``
+     - 32 runs of one load whose error line answers 12 to 47 cycles after
+       the other lines (10 cycles), with a register port ready one cycle in
+       ten: gathers of 8-byte fields over four rows with the error on field
+       2, 9 or 20, and a strided segment load (NF 3) whose field 2 of segment
+       3 lies alone on the error line. The test counts rows first offered
+       after the error response with a byte above the error written, and rows
+       above the error answered in or after the error cycle, and fails when
+       either count is zero
    * - ``scalar_ordering``
      - scalar stores before vector accesses, scalar loads after vector
        stores

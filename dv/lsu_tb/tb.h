@@ -56,6 +56,7 @@ struct Knobs {
   unsigned mem_lat_min = 6;
   unsigned mem_lat_max = 6;
   bool mem_out_of_order = false;
+  unsigned mem_error_delay = 0;  // added to the latency of an error line
 
   // operand and register file ports
   double opreq_ready_p = 1.0;

@@ -1490,7 +1490,7 @@ void Harness::mem_request(const Sample &s, bool fresh) {
   l.be = s.mem_be;
   for (unsigned j = 0; j < 64; ++j) l.data[j] = uint8_t(memory(base + j));
   l.err = env.error_line(base);
-  l.due = cycle + rng.range(knobs.mem_lat_min, knobs.mem_lat_max);
+  l.due = cycle + rng.range(knobs.mem_lat_min, knobs.mem_lat_max) + (l.err ? knobs.mem_error_delay : 0);
   if (whole.size() == 1) l.op = whole.front();
   loads_.push_back(l);
   if (loads_.size() + rsp_valid_ >= 16) cover("loads_outstanding_16");

@@ -710,6 +710,75 @@ static Register l4("l4_late_responses", "response error and PMP deny mid-gather 
   return done(h);
 });
 
+// Rows of loads with a response error, counted after the run. An early row was first
+// offered after the error response with a byte above the error written, which only a row
+// whose responses all came before the error may do. A late row holds a field above the
+// error and took a response in or after the error cycle, so its bytes there must be kept.
+struct ErrorRows {
+  unsigned loads = 0;
+  unsigned early = 0;
+  unsigned late = 0;
+};
+
+static void count_error_rows(const VecOp &v, ErrorRows &n) {
+  const lsum::Plan &p = v.plan;
+  if (v.killed || v.dropped || v.xflushed) return;
+  if (p.fault.source != lsum::Source::Response || v.error_cycle == UINT64_MAX) return;
+  ++n.loads;
+  for (unsigned r = 0; r < lsum::kGroupRegs; ++r) {
+    bool above = false, written = false;
+    for (const lsum::Field &fd : p.fields) {
+      if (fd.row != r || fd.k < p.stop_k) continue;
+      above = true;
+      for (unsigned b = 0; b < v.in.size(); ++b) written = written || v.written[r * 64 + fd.row_byte + b];
+    }
+    n.early += written && v.row_writes[r] && v.row_offer[r] > v.error_cycle;
+    n.late += above && v.row_response[r] >= v.error_cycle;
+  }
+}
+
+static Register error_rows("response_error_rows",
+                           "gathers and strided segment loads with a late error line, rows answered before and after it",
+                           [](uint64_t seed) {
+  bool ok = true;
+  ErrorRows n;
+  const unsigned runs = 32;
+  for (unsigned run = 0; run < runs; ++run) {
+    Harness h("response_error_rows", seed * runs + run);
+    world(h);
+
+    // the error line comes back 12 to 47 cycles after the others, into a slow register port
+    h.knobs.mem_lat_min = h.knobs.mem_lat_max = 10;
+    h.knobs.mem_error_delay = 12 + 5 * (run / 4);
+    h.knobs.rfwr_ready_p = 0.1;
+    VecOp *load = nullptr;
+    uint64_t base = kVa + 0x2000 + (run % 8) * 0x800 + 8 * (run % 6);
+    if (run % 4 == 3) {
+      // segments of three bytes, 128 bytes apart, each starting two bytes below a line, so
+      // the third field of segment 3 is alone on the error line
+      base = kVa + 0x6000 + (run % 8) * 0x400 + 0x3e;
+      Instr in = strided(false, 0, 6, base, 0x80, 0);
+      in.nf = 3;
+      h.env.error_lines.insert(pa_of(h, base + 3 * 0x80 + 2) / 64);
+      load = add(h, in);
+    } else {
+      // a gather of one field a line with the error on field 2, 9 or 20
+      Instr in = indexed(false, false, 3, 1, 32, base, 2, 1);
+      lsum::Operands ops_in = h.random_operands(in);
+      for (unsigned i = 0; i < in.evl; ++i) set_index(ops_in, in, i, i * 64);
+      const unsigned error_field[] = {2, 9, 20};
+      h.env.error_lines.insert(pa_of(h, base + error_field[run % 4] * 64) / 64);
+      load = add(h, in, ops_in);
+    }
+    ok = done(h) && ok;
+    count_error_rows(*load, n);
+  }
+  std::printf("response_error_rows: %u loads with a response error, %u rows written above it after the error, "
+              "%u rows answered in or after it\n",
+              n.loads, n.early, n.late);
+  return ok && n.early > 0 && n.late > 0;
+});
+
 static Register rows("rows_before_record", "every row of multi-row loads written before the completion record",
                      [](uint64_t seed) {
   Harness h("rows_before_record", seed);
