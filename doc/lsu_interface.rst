@@ -941,11 +941,12 @@ exactly the fields below k.
 A register write carries, in every enabled byte, the value that the
 instruction loaded for that byte's own field. A load keeps every body byte
 of the fields at or above k unchanged, with one exception that the vector
-specification allows past a trap and past a trim. When the fault is a load
-response error, a row whose own load responses had all been transferred
-before the response with the error may hold, in bytes of fields at or above
-k, the value at each such field's own address. A
-byte of field k itself, and of any field whose access was not performed, is
+specification allows past a trap and past a trim. When the reported fault
+is a load response error, a row whose own load responses had all been
+transferred before the response with that error may hold, in bytes of
+fields above k, the value at each such field's own address. A
+byte of field k itself, and of any field whose access was not performed
+(it did not translate, was denied by the PMP or read an error line), is
 never enabled. The same holds for every outcome, and for the writes that a
 killed load made before its kill.
 
