@@ -164,6 +164,7 @@ MUTANT_JOBS ?= $(shell nproc)
 MUTANT_SEED ?= chaco-vtlb-1
 MUTANT_TOP_TEST ?= top
 MUTANT_LSU_SEED ?= lsu-1
+MUTANT_LSU_COUNT ?= 30
 
 include tools/flow.mk
 
@@ -326,7 +327,7 @@ mutants-draw:
 	  --table $(MUTANT_TABLE) --work $(MUTANT_OUT)
 
 mutants-draw-lsu:
-	$(PYTHON) dv/mutants/draw.py --block lsu --seed $(MUTANT_LSU_SEED) \
+	$(PYTHON) dv/mutants/draw.py --block lsu --seed $(MUTANT_LSU_SEED) --count $(MUTANT_LSU_COUNT) \
 	  --table $(MUTANT_TABLE) --work $(MUTANT_OUT)
 
 mutants-all:
