@@ -529,6 +529,13 @@ module tb_lsu_issue;
       errors++;
     end
     last_k[n] = first_k;
+
+    // requests leave in field order, so no later one writes a row below this first segment
+    for (int row = 0; row < 8 && row < (nf << ins.emul); row++) begin
+      if ((row & ((1 << ins.emul) - 1)) < (((first_k / nf) * s) >> 6)) begin
+        rows_due[r.slot][row] = 1'b1;
+      end
+    end
   endtask
 
   // lowest field that a squash or a deny keeps from being sent
@@ -605,6 +612,7 @@ module tb_lsu_issue;
   int        ord_seen    [LsuSlots];
 
   tag_mask_t killed_seen;
+  rows_t     rows_due    [LsuSlots];
   logic      offer_prev;
   logic      taken_prev;
   logic      direct_prev;
@@ -613,6 +621,14 @@ module tb_lsu_issue;
 
   task automatic drive_cycle();
     // checks at the edge
+    for (int s = 0; s < LsuSlots; s++) begin
+      if ((rows_due[s] & ~rows_closed[s]) != '0) begin
+        $error("%s: rows %b of slot %0d still open after a request above them left", scenario,
+               rows_due[s] & ~rows_closed[s], s);
+        errors++;
+        rows_due[s] = '0;
+      end
+    end
     if (req_valid && killed_seen[req.slot] && !(offer_prev && !taken_prev && direct_prev)) begin
       $error("%s: request of slot %0d offered after its kill was visible", scenario, req.slot);
       errors++;
@@ -767,6 +783,7 @@ module tb_lsu_issue;
       slot[s] = '0;
       slot[s].valid = 1'b1;
       slot_busy[s] = 1'b1;
+      rows_due[s] = '0;
       inst_of[s] = next_alloc;
       alloc_time[next_alloc] = cycle;
       ord_seen[s] = 0;
@@ -949,6 +966,7 @@ module tb_lsu_issue;
       slot_busy[s] = 1'b0;
       inst_of[s]   = 0;
       ord_seen[s]  = 0;
+      rows_due[s]  = '0;
     end
     for (int l = 0; l < MaxLids; l++) begin
       lid_due[l]   = 0;
@@ -1144,6 +1162,28 @@ module tb_lsu_issue;
     deny_lo = pa_of(64'h0000_0000_0012_0080);
     deny_hi = deny_lo + 56'd8;
     run("pmp deny on a second part");
+  endtask
+
+  // A hole in the middle of a line of narrow fields makes the line request replay field by
+  // field. The second and third runs start the replayed line with the second part of a field.
+  task automatic pmp_narrow_fields();
+    clear_scenario();
+    add(unit_instr(1'b0, 3'd0, 2'd0, 2'd3, 128, 64'h0000_0000_0056_0000));
+    deny_lo = pa_of(64'h0000_0000_0056_0021);
+    deny_hi = deny_lo + 56'd1;
+    run("pmp deny in a line of 8-bit fields");
+
+    clear_scenario();
+    add(unit_instr(1'b0, 3'd1, 2'd1, 2'd1, 40, 64'h0000_0000_0057_0001));
+    deny_lo = pa_of(64'h0000_0000_0057_0059);
+    deny_hi = deny_lo + 56'd2;
+    run("pmp deny in a segment line of 16-bit fields");
+
+    clear_scenario();
+    add(unit_instr(1'b1, 3'd0, 2'd2, 2'd3, 32, 64'h0000_0000_0058_0002));
+    deny_lo = pa_of(64'h0000_0000_0058_0052);
+    deny_hi = deny_lo + 56'd4;
+    run("pmp deny in a line of 32-bit fields");
   endtask
 
   // slow memory: every identifier and every segment credit in use
@@ -1374,6 +1414,7 @@ module tb_lsu_issue;
     gathers();
     line_splits();
     pmp_denies();
+    pmp_narrow_fields();
     order_and_kill();
     exhaustion();
     kill_in_replay();
