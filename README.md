@@ -136,7 +136,7 @@ beside it. The targets are those of the requirements.
 | line and branch coverage | 90% | lines 100.0% (353 of 353), branches 100.0% (448 of 448), 6 exclusions with reasons, 70 of 70 cover points | `make coverage` |
 | formal proofs | at small sizes, a bounded proof states its depth | all five proved unbounded: context control (k-induction), page walker (PDR), miss tracker (k-induction), fault unit (k-induction, depth 8), and the fence invariant over the miss tracker, page walker and both TLBs (k-induction, depth 4); both cover runs reach every cover point | `make formal` |
 | mutants | 30, at most two waived | 26 killed, 2 proved equivalent with eqy, 2 waived as equivalent (reasons in the table) | `make mutants` |
-| load-store unit mutants | 30, at most two waived | 28 killed, 1 proved equivalent with eqy, 1 waived as equivalent (reasons in the table) | `make mutants` |
+| load-store unit mutants | 30, at most two waived | 28 killed, 2 waived as equivalent (reasons in the table) | `make mutants` |
 | Spike check | none | 3 programs, 48 vector instructions, cause, tval and vstart equal | `make spike` |
 | protocol models | each run under five minutes | 4 runs, no error (14.65 million states and 81 s in the largest) | `make model` |
 
@@ -293,7 +293,7 @@ Chaco-VTLB connected by the system testbench.
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +941.6 ps, no failing path, 413,321 cells with 59,217 registers, 57,110 um2, with the speed goal (see known issues) | `make synth-lsu` |
 | line and branch coverage | 90% | lines 100.0% (450 of 450), branches 99.9% (669 of 670), 6 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
 | formal proofs | at small sizes | the instruction queue proved unbounded by k-induction at depth 4 (one completion record per surviving instruction, the tag free rule, the first-beat hold, the lowest fault kept, a killed head freed within 3 cycles); its cover run reaches all 6 cover points | `make formal` |
-| mutants | 30, at most two waived | 25 rows, since 5 of the 30 drawn left the table with their lines (see known issues): 24 killed, 1 waived as equivalent (reason in the table) | `make mutants` |
+| mutants | 30, at most two waived | 28 killed, 2 waived as equivalent (m60 and m64, reasons in the table) | `make mutants` |
 | Spike check | none | 2 programs, 218 vector instructions of every form, masked and from vstart, on 4 KiB and 2 MiB pages, as supervisor accesses with SUM clear and set and in U mode, 104 traps (90 page faults, 14 PMP access faults) and 6 trims: cause, tval, vstart, registers and memory equal | `make spike` |
 | ordering protocol models | each run under five minutes | 5 runs, no error (12.4 million states in 51 s in the largest, 61 s in the longest); 12 variants, each with one rule removed, fail as expected | `make model` |
 
@@ -364,10 +364,11 @@ block was not placed and routed.
   multi-element stores, fault-only-first trims, response errors, wrapping
   elements, operand data, register writes, segments, coalescing, fences and
   page walks (`model/README.rst`).
-- Five of the block's 30 mutants (m40, m43, m44, m48, m54) left the table
-  because the memory issue changes that followed the draw rewrote the lines
-  they were drawn on. The block has 25 mutants until a later draw adds five
-  rows.
+- Six of the block's first 30 mutants (m35, m40, m43, m44, m48 and m54)
+  left the table because the memory issue changes rewrote the lines they
+  were drawn on. A second draw with seed `lsu-2` added m61 to m66 in their
+  place. Both waivers that the block may have are taken (m60 and m64), so a
+  later survivor needs a new test or an equivalence proof.
 - The last changes to memory issue and the queue (a request offered from the
   second issue stage, a completion record offered in the cycle it is ready,
   a retired head freed in the cycle its record is taken) changed the
