@@ -45,6 +45,7 @@ lsu_tests=$("$dir/lsu_tb/lsu_tb" list | awk '$1 !~ /^random/ {print $1}')
 
   # load-store unit: directed tests, random seeds, then the unit testbenches
   for t in $lsu_tests; do echo "lsu_$t lsu_tb/lsu_tb $t --seed 1"; done
+  for seed in 2 3; do echo "lsu_fault_pmp.$seed lsu_tb/lsu_tb fault_pmp --seed $seed"; done
   for t in random random_faults random_eager random_kill; do echo "lsu_$t.1 lsu_tb/lsu_tb $t --seed 1"; done
   for t in random_reset random_long; do
     for seed in 1 2; do echo "lsu_$t.$seed lsu_tb/lsu_tb $t --seed $seed"; done

@@ -25,6 +25,8 @@ seeds() {
   names=$("$bin/lsu_tb" list | awk '$1 !~ /^random/ {print $1}')
   [ -n "$names" ] || { echo "FAIL the testbench lists no test" >&2; exit 1; }
   for t in $names; do echo "$t $t 1"; done
+  # the random hazards of fault_pmp can kill its second-part cases on one seed
+  for seed in 2 3; do echo "fault_pmp.$seed fault_pmp $seed"; done
   for seed in $(seeds 40); do echo "random.$seed random $seed"; done
   for seed in $(seeds 40); do echo "random_faults.$seed random_faults $seed"; done
   for seed in $(seeds 24); do echo "random_eager.$seed random_eager $seed"; done
