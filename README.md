@@ -213,8 +213,9 @@ same 333 MHz clock on ASAP7 and is usable alone. Its file list is
 `rtl/cvt_lsu.f` and its package `cvt_lsu_pkg`.
 
 The block is in development. Every unit is built and runs at the top level,
-every target but one is met, and the tests pass except the performance
-checks listed under its known issues. It has not been placed and routed.
+every target of the specification is met in simulation and synthesis, and
+every test passes. It has not yet been taken through the release flow
+(layout, equivalence and netlist checks), so it is not released.
 
 ```
      instruction, commit, kill      completion, ordering
@@ -279,18 +280,19 @@ Chaco-VTLB connected by the system testbench.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| unit-stride stores, EEW 8 and 64, LMUL 8, aligned, over 16 KiB | at least 56 bytes a cycle | 60.01 bytes a cycle | `make test` (`lsu_sys`) |
-| unit-stride loads, the same | at least 56 bytes a cycle | 52.68 bytes a cycle (missed) | `make test` (`lsu_sys`) |
-| unit-stride stores, base misaligned by 3 bytes | at least 50 bytes a cycle | 53.72 bytes a cycle | `make test` (`lsu_sys`) |
-| unit-stride loads, base misaligned by 3 bytes | at least 50 bytes a cycle | 50.88 bytes a cycle | `make test` (`lsu_sys`) |
-| segment loads and stores, NF 2, 3, 4 and 8, EEW 8 and 32, over 8,192 fields | at least 7 fields a cycle | 7.74 to 7.78 fields a cycle for loads, 7.86 to 7.87 for stores | `make test` (`lsu_sys`) |
+| unit-stride stores, EEW 8 and 64, LMUL 8, aligned, over 16 KiB | at least 56 bytes a cycle | 60.46 bytes a cycle | `make test` (`lsu_sys`) |
+| unit-stride loads, the same | at least 56 bytes a cycle | 59.15 bytes a cycle | `make test` (`lsu_sys`) |
+| unit-stride stores, base misaligned by 3 bytes | at least 50 bytes a cycle | 54.07 bytes a cycle | `make test` (`lsu_sys`) |
+| unit-stride loads, base misaligned by 3 bytes | at least 50 bytes a cycle | 53.02 bytes a cycle | `make test` (`lsu_sys`) |
+| segment loads and stores, NF 2, 3, 4 and 8, EEW 8 and 32, over 8,192 fields | at least 7 fields a cycle | 7.78 to 7.82 fields a cycle for loads, 7.88 for stores | `make test` (`lsu_sys`) |
 | strided and indexed loads and stores, every element in its own line, 20-cycle memory | at least 0.9 elements a cycle | 0.98 (loads) and 0.99 (stores) elements a cycle, strided, ordered and unordered | `make test` (`lsu_sys`) |
 | unordered indexed loads, eight elements in one line | at least 6 elements a cycle | 6.24 elements a cycle | `make test` (`lsu_sys`) |
-| load latency, idle unit, one register, 6-cycle memory | at most 26 cycles | 26 cycles | `make test` (`lsu_sys`) |
-| store latency, idle unit, after commit | at most 16 cycles | 15 cycles | `make test` (`lsu_sys`) |
-| tests | every test passes | the five unit testbenches pass; the block testbench passes 63 of its 215 runs and the system testbench 36 of its 108, and the others are known issues below | `make test` |
+| load latency, idle unit, one register, 6-cycle memory | at most 26 cycles | 21 cycles | `make test` (`lsu_sys`) |
+| store latency, idle unit, after commit | at most 16 cycles | 13 cycles | `make test` (`lsu_sys`) |
+| slot lifetime of an aligned LMUL 8 load (acceptance to record taken, and to the tag accepted again) | none (architecture, Main path: 29 cycles, at most 33 for the target) | 28 and 29 cycles for the first load of the run, medians 31 and 32 over the run, where four slots queue for one line a cycle at issue | `make test` (`lsu_sys`) |
+| tests | every test passes | the five unit testbenches pass, the block testbench passes its 232 runs and 52 in each of the medium and small configurations, and the system testbench its 109 | `make test` |
 | lint and elaboration | clean | clean | `make lint`, `make elab` |
-| synthesis, slow corner, 3.0 ns | no negative slack | worst slack +941.6 ps, no failing path, 413,321 cells with 59,217 registers, 57,110 um2, with the speed goal (see known issues) | `make synth-lsu` |
+| synthesis, slow corner, 3.0 ns | no negative slack | worst slack +986.7 ps, no failing path, 405,976 cells with 59,285 registers, 57,091 um2, with the speed goal (see known issues) | `make synth-lsu` |
 | line and branch coverage | 90% | lines 100.0% (450 of 450), branches 99.9% (669 of 670), 6 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
 | formal proofs | at small sizes | the instruction queue proved unbounded by k-induction at depth 4 (one completion record per surviving instruction, the tag free rule, the first-beat hold, the lowest fault kept, a killed head freed within 3 cycles); its cover run reaches all 6 cover points | `make formal` |
 | mutants | 30, at most two waived | 28 killed, 2 waived as equivalent (m60 and m64, reasons in the table) | `make mutants` |
@@ -302,82 +304,50 @@ block was not placed and routed.
 
 ## Known issues
 
-- One target of the specification is missed after two rounds of RTL changes
-  aimed at it: unit-stride loads with a line-aligned base reach 52.68 bytes a
-  cycle against at least 56 (`make test`, `lsu_sys`). An LMUL 8 load holds its
-  tag from acceptance until its last register write and completion record,
-  and four tags cannot carry 512-byte loads at 56 bytes a cycle with that
-  lifetime. In the measured pass the completion record is taken 35 cycles
-  after acceptance and the tag is accepted again after 36 (medians, the
-  `figure` lines of `make test`). Memory issue still takes four registers from a
-  translation result to its request where the architecture gives two, which
-  is the largest part left to remove. Stores meet the figure (60.01).
-- One test of the block testbench fails, and is listed in
-  `dv/lsu_tb/known_failures.txt`: `l10_unit_rate_aligned` measures 52.68
-  bytes a cycle for unit-stride loads against 56 (stores 60.01), with the
-  testbench's translation model at Chaco-VTLB's element-to-result latency on
-  resident pages (6 cycles, measured by `element_latency` in `make test`).
-  This is the aligned load target above.
-- One branch of the load-store unit is reached by no test (99.9% of branches,
-  `make coverage`): the tval refetch of an index given up in
-  `cvt_lsu_queue_tval` when its slot is killed while the refetch waits and
-  operand fetch has dropped it. A kill of an indexed access during its
-  refetch should reach it.
-- The cover point `operand_backpressure` is never reached. The operand
-  fetch unit raises `opdata_ready_o` in the first cycle after reset and
-  holds it, and the operand port model answers three or more cycles after a
-  request, so no test can hold operand data.
+- The block has not been taken through the release flow. No layout,
+  equivalence, netlist test or four-state reset check has run on this RTL.
 - Synthesis closes the clock only with the speed goal that `make synth-lsu`
   uses (about 6% more area). At the default goal the worst slack was -205.7
   ps against the fan-out report, on whichever carry chains the mapper chose
-  (`tools/README.rst`). The block has not been placed and routed, so no
-  layout, equivalence, netlist or four-state reset check has run on it.
-- Formal proofs cover the instruction queue only (`make formal`). The other
-  rules of the plan's proof list (no memory request before the ordering
-  input, no store translation before commit, no register write of a killed
-  or finished instruction) are concurrent assertions checked in simulation.
-- Memory issue checks a load request against kills and faults in the cycle
-  before it offers it, so a load request with bytes at or above a fault
-  reported in that same cycle can still be sent. Its data must not be
-  written, and `stale_late_request` finds five such requests of each of its
-  two loads with their lines written.
-- A register row of a load that holds bytes at or above a reported fault is
-  written with whatever its data buffer row held for the unloaded bytes,
-  which can be data of an earlier instruction, and flushed or killed loads
-  write rows that they never loaded. The byte enables are not cut at the
-  fault. The load-store unit model requires those bytes to keep their old
-  value, so every test that faults or kills a load fails on it: 148 runs of
-  the block testbench (the fault and kill tests, `stale_fill` and
-  `stale_late_request`, and every seed of the random tests with faults) and
-  70 of the system testbench (`stale_fill`, the random tests and the Spike
-  case), listed in the two `known_failures.txt` files.
+  (`tools/README.rst`).
+- The cover point `operand_backpressure` is never reached, and is excluded
+  with its reason. The operand fetch unit raises `opdata_ready_o` in the
+  first cycle after reset and holds it, so no test can hold operand data.
+- The directed test `fault_pmp` reaches a PMP deny of a second field part
+  only on some seeds, because its random hazards can kill those cases, so it
+  runs on seeds 1 to 3.
+- Killed loads that already wait in the store path's output queue are
+  dropped one a cycle at its head, and can delay a live request behind them
+  by up to five cycles after a long memory stall. Killed loads in issue are
+  dropped where they wait.
 - A denied line request is checked again one field part a cycle, up to 64
   cycles for 8-bit fields.
-- Killed loads queued behind a store that waits for its store data rows are
-  dropped only when they reach the head of the store path's queue, and
-  register writes are picked by slot index rather than age.
 - A store that waits for its commit holds every younger instruction at the
   address generator, as the plan states.
-- The protocol models' counterexamples are covered by the tests and checks
-  that the test plan lists for each rule, but not every counterexample has a
-  directed test that replays its exact sequence. The models leave out
-  multi-element stores, fault-only-first trims, response errors, wrapping
-  elements, operand data, register writes, segments, coalescing, fences and
-  page walks (`model/README.rst`).
+- The protocol models leave out multi-element stores, fault-only-first trims,
+  response errors, wrapping elements, operand data, register writes,
+  segments, coalescing, fences and page walks (`model/README.rst`). Each
+  counterexample of their failing variants is replayed at the block's ports
+  by a directed test of the block testbench.
 - Six of the block's first 30 mutants (m35, m40, m43, m44, m48 and m54)
   left the table because the memory issue changes rewrote the lines they
   were drawn on. A second draw with seed `lsu-2` added m61 to m66 in their
   place. Both waivers that the block may have are taken (m60 and m64), so a
-  later survivor needs a new test or an equivalence proof.
-- The last changes to memory issue and the queue (a request offered from the
-  second issue stage, a completion record offered in the cycle it is ready,
-  a retired head freed in the cycle its record is taken) changed the
-  architecture after its review and have had no review of their own against
-  the documents. They are checked by every test and by the queue proof.
+  later survivor needs a new test or an equivalence proof. m64 is equivalent
+  only under the queue's allocation rule, which an equivalence check of the
+  address generator alone cannot assume.
 - Beside the default, only the medium and small configurations of
   `cvt_lsu_cfg_t` are simulated, in the block testbench alone, with its
-  directed tests and one seed of each random test but no rate test. The system
-  testbench has no scalar core (the block testbench checks the hold rule),
-  and its page tables change only while the block is idle. The Spike
-  programs have no response errors and no misaligned elements, which Spike
-  traps; the block testbench covers them against the model.
+  directed tests and one seed of each random test but no rate test. At those
+  sizes the elaboration check warns that a load identifier table read can
+  index past its end; the read serves only a valid drop, whose identifier is
+  always in range (`tools/README.rst`).
+- The system testbench has no scalar core (the block testbench checks the
+  hold rule), and its page tables change only while the block is idle. The
+  Spike programs have no response errors, no misaligned elements (which
+  Spike traps), no A and D updates, no MXR, Sv48, NAPOT or 1 GiB pages, and
+  replay one instruction at a time; the block testbench covers these
+  against the model.
+- The testbenches match memory responses to loads by address, because a
+  response carries no tag. A line that two loads read alike counts for
+  both, which can only make the register byte check stricter.
