@@ -1,0 +1,348 @@
+module cvt_lsu_order_formal
+  import cvt_pkg::*;
+  import cvt_lsu_pkg::*;
+#(
+    parameter int unsigned LoadIds = 2
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic       instr_valid_i,
+    input logic       instr_store_i,
+    input logic [2:0] instr_nf_i,
+    input logic [1:0] instr_eew_i,
+    input logic [1:0] instr_emul_i,
+
+    input logic commit_valid_i,
+    input tag_t commit_tag_i,
+    input logic kill_valid_i,
+    input tag_t kill_tag_i,
+    input logic cpl_ready_i,
+
+    input logic      beat_first_i,
+    input tag_t      beat_first_slot_i,
+    input tag_mask_t agu_idle_i,
+    input logic      rec_valid_i,
+    input tag_t      rec_tag_i,
+    input logic      rec_flush_i,
+    input tag_mask_t ld_idle_i,
+    input tag_mask_t op_busy_i,
+
+    input tag_mask_t ord_clear_i,
+
+    input logic                         req_valid_i,
+    input tag_t                         req_slot_i,
+    input logic                         req_store_i,
+    input lsu_req_kind_e                req_kind_i,
+    input logic          [         1:0] req_line_i,
+    input logic          [         3:0] req_be_i,
+    input rows_t                        req_rows_i,
+    input logic          [LineOffW-1:0] req_off_i,
+    input logic          [         2:0] req_skip_i,
+    input lid_t                         req_lid_i,
+    input rows_t         [LsuSlots-1:0] sd_rows_i,
+
+    input logic mem_req_ready_i,
+    input logic mem_rsp_valid_i,
+    input lid_t mem_rsp_lid_i
+);
+
+  localparam cvt_lsu_cfg_t Cfg = '{load_ids: LoadIds, index_regs: 1, rsp_lines: 2, coalesce: 8};
+
+  lsu_instr_t                  instr;
+  logic                        instr_ready;
+  tag_t                        instr_tag;
+  logic                        cpl_valid;
+  lsu_cpl_t                    cpl;
+  tag_mask_t                   ord_pending;
+  logic                        alloc_valid;
+  tag_t                        alloc_slot;
+  logic                        free_valid;
+  tag_t                        free_slot;
+  lsu_slot_t    [LsuSlots-1:0] slots;
+  lsu_instr_t   [LsuSlots-1:0] slot_instr;
+  logic                        first_hold;
+  fault_t                      rec;
+  logic                        tval_req_valid;
+  tag_t                        tval_req_slot;
+  reg_idx_t                    tval_req_vreg;
+
+  lsu_req_t                    req;
+  logic                        req_ready;
+  logic         [NumBanks-1:0] buf_rd_en;
+  tag_t         [NumBanks-1:0] buf_rd_slot;
+  logic                        mem_req_valid;
+  lsu_mem_req_t                mem_req;
+  tag_mask_t                   st_busy;
+  logic                        lid_drop_valid;
+  lid_t                        lid_drop;
+
+  // narrow fields, the rest held at zero
+  always_comb begin
+    instr = '0;
+    instr.store = instr_store_i;
+    instr.nf = instr_nf_i;
+    instr.eew = instr_eew_i;
+    instr.emul = instr_emul_i;
+
+    rec = '0;
+    rec.tag = rec_tag_i;
+    rec.outcome = rec_flush_i ? OutcomeFlush : OutcomeComplete;
+
+    req = '0;
+    req.slot = req_slot_i;
+    req.store = req_store_i;
+    req.kind = req_kind_i;
+    req.line = line_t'(req_line_i);
+    for (int j = 0; j < LineBytes; j++) begin
+      req.be[j] = req_be_i[j/16];
+    end
+    req.rows = req_rows_i;
+    req.part[0].valid = 1'b1;
+    req.part[0].off = req_off_i;
+    req.part[0].skip = req_skip_i;
+    req.lid = req_store_i ? '0 : req_lid_i;
+  end
+
+  cvt_lsu_queue dut_queue (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .instr_valid_i    (instr_valid_i),
+      .instr_i          (instr),
+      .instr_ready_o    (instr_ready),
+      .instr_tag_o      (instr_tag),
+      .commit_valid_i   (commit_valid_i),
+      .commit_tag_i     (commit_tag_i),
+      .kill_valid_i     (kill_valid_i),
+      .kill_tag_i       (kill_tag_i),
+      .cpl_valid_o      (cpl_valid),
+      .cpl_o            (cpl),
+      .cpl_ready_i      (cpl_ready_i),
+      .ord_pending_o    (ord_pending),
+      .alloc_valid_o    (alloc_valid),
+      .alloc_slot_o     (alloc_slot),
+      .free_valid_o     (free_valid),
+      .free_slot_o      (free_slot),
+      .slot_o           (slots),
+      .slot_instr_o     (slot_instr),
+      .first_hold_o     (first_hold),
+      .beat_first_i     (beat_first_i),
+      .beat_first_slot_i(beat_first_slot_i),
+      .agu_idle_i       (agu_idle_i),
+      .agu_fault_valid_i(1'b0),
+      .agu_fault_i      ('0),
+      .rec_valid_i      (rec_valid_i),
+      .rec_i            (rec),
+      .iss_fault_valid_i(1'b0),
+      .iss_fault_i      ('0),
+      .ld_fault_valid_i (1'b0),
+      .ld_fault_i       ('0),
+      .ld_idle_i        (ld_idle_i),
+      .st_busy_i        (st_busy),
+      .op_busy_i        (op_busy_i),
+      .tval_req_valid_o (tval_req_valid),
+      .tval_req_slot_o  (tval_req_slot),
+      .tval_req_vreg_o  (tval_req_vreg),
+      .tval_req_ready_i (1'b1),
+      .tval_rsp_valid_i (1'b0),
+      .tval_rsp_i       ('0)
+  );
+
+  cvt_lsu_store #(
+      .Cfg(Cfg)
+  ) dut_store (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .slot_i          (slots),
+      .slot_instr_i    (slot_instr),
+      .sd_rows_i       (sd_rows_i),
+      .req_valid_i     (req_valid_i),
+      .req_i           (req),
+      .req_ready_o     (req_ready),
+      .buf_rd_en_o     (buf_rd_en),
+      .buf_rd_slot_o   (buf_rd_slot),
+      .buf_rd_data_i   ('0),
+      .mem_req_valid_o (mem_req_valid),
+      .mem_req_o       (mem_req),
+      .mem_req_ready_i (mem_req_ready_i),
+      .st_busy_o       (st_busy),
+      .lid_drop_valid_o(lid_drop_valid),
+      .lid_drop_o      (lid_drop)
+  );
+
+  cvt_lsu_order_props u_props (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .instr_valid_i  (instr_valid_i),
+      .instr_ready_o  (instr_ready),
+      .instr_tag_o    (instr_tag),
+      .slot_o         (slots),
+      .ord_clear_i    (ord_clear_i),
+      .req_valid_i    (req_valid_i),
+      .req_i          (req),
+      .req_ready_o    (req_ready),
+      .mem_req_valid_o(mem_req_valid),
+      .mem_req_o      (mem_req),
+      .mem_req_ready_i(mem_req_ready_i)
+  );
+
+  // the formal flow starts this register from its declared value, so reset comes first
+  /* verilator lint_off PROCASSINIT */
+  logic started_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk_i) begin
+    started_q <= 1'b1;
+  end
+
+  // instructions as the core and the translation record see them
+  tag_mask_t retired_q;
+  tag_mask_t beat_q;
+  tag_mask_t rec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retired_q <= '0;
+      beat_q <= '0;
+      rec_q <= '0;
+    end else begin
+      if (cpl_valid && cpl_ready_i) retired_q[cpl.tag] <= 1'b1;
+      if (beat_first_i) beat_q[beat_first_slot_i] <= 1'b1;
+      if (rec_valid_i) rec_q[rec_tag_i] <= 1'b1;
+      if (instr_valid_i && instr_ready) begin
+        retired_q[instr_tag] <= 1'b0;
+        beat_q[instr_tag] <= 1'b0;
+        rec_q[instr_tag] <= 1'b0;
+      end
+    end
+  end
+
+  // load identifiers from the store path's take to the response or the drop
+  logic      [LoadIds-1:0] lid_busy_q;
+  logic      [LoadIds-1:0] lid_sent_q;
+  tag_t      [LoadIds-1:0] lid_slot_q;
+  tag_mask_t               loads_out;
+  logic                    req_held_q;
+  lsu_req_t                req_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lid_busy_q <= '0;
+      lid_sent_q <= '0;
+      lid_slot_q <= '0;
+      req_held_q <= 1'b0;
+      req_last_q <= '0;
+    end else begin
+      req_held_q <= req_valid_i && !req_ready;
+      req_last_q <= req;
+      for (int l = 0; l < LoadIds; l++) begin
+        if ((mem_rsp_valid_i && mem_rsp_lid_i == lid_t'(l)) ||
+            (lid_drop_valid && lid_drop == lid_t'(l))) begin
+          lid_busy_q[l] <= 1'b0;
+          lid_sent_q[l] <= 1'b0;
+        end
+        if (mem_req_valid && mem_req_ready_i && !mem_req.store && mem_req.lid == lid_t'(l)) begin
+          lid_sent_q[l] <= 1'b1;
+        end
+        if (req_valid_i && req_ready && !req.store && req.lid == lid_t'(l)) begin
+          lid_busy_q[l] <= 1'b1;
+          lid_slot_q[l] <= req.slot;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    loads_out = '0;
+    for (int l = 0; l < LoadIds; l++) begin
+      if (lid_busy_q[l]) loads_out[lid_slot_q[l]] = 1'b1;
+    end
+  end
+
+  // core, issue and load path contracts
+  logic commit_older_open;
+
+  always_comb begin
+    commit_older_open = 1'b0;
+    for (int s = 0; s < LsuSlots; s++) begin
+      if (slots[s].valid && !slots[s].killed && !retired_q[s] && !slots[s].committed &&
+          (tag_t'(s) - dut_queue.head_q) < (commit_tag_i - dut_queue.head_q)) begin
+        commit_older_open = 1'b1;
+      end
+    end
+
+    if (!started_q) assume (!rst_ni);
+
+    if (rst_ni) begin
+      if (instr_valid_i) assume (((4'(instr_nf_i) + 4'd1) << instr_emul_i) <= 4'd8);
+
+      if (commit_valid_i) begin
+        assume (slots[commit_tag_i].valid && !slots[commit_tag_i].killed &&
+                !retired_q[commit_tag_i] && !slots[commit_tag_i].committed && !commit_older_open);
+      end
+      if (kill_valid_i) begin
+        assume (slots[kill_tag_i].valid && !slots[kill_tag_i].killed &&
+                !retired_q[kill_tag_i] && !slots[kill_tag_i].committed);
+      end
+      if (commit_valid_i && kill_valid_i) begin
+        assume ((commit_tag_i - dut_queue.head_q) < (kill_tag_i - dut_queue.head_q));
+      end
+
+      if (beat_first_i) begin
+        assume (slots[beat_first_slot_i].valid && !beat_q[beat_first_slot_i] && !first_hold);
+      end
+      // Issue passes the record only once it holds no request of the slot.
+      if (rec_valid_i) begin
+        assume (slots[rec_tag_i].valid && !rec_q[rec_tag_i] &&
+                !(req_valid_i && req_slot_i == rec_tag_i));
+      end
+
+      if (req_held_q) assume (req_valid_i && req == req_last_q);
+      if (req_valid_i) begin
+        assume (slots[req_slot_i].valid && beat_q[req_slot_i] && !rec_q[req_slot_i] &&
+                u_props.ord_seen_q[req_slot_i] && req_store_i == slot_instr[req_slot_i].store);
+        if (!req_store_i) assume (32'(req_lid_i) < LoadIds && !lid_busy_q[req_lid_i]);
+      end
+
+      for (int s = 0; s < LsuSlots; s++) begin
+        if (ld_idle_i[s]) assume (!loads_out[s]);
+      end
+      if (mem_rsp_valid_i) begin
+        assume (32'(mem_rsp_lid_i) < LoadIds && lid_sent_q[mem_rsp_lid_i]);
+      end
+    end
+  end
+
+  // cases the environment must reach
+  tag_mask_t used_q;
+  tag_mask_t reused_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q   <= '0;
+      reused_q <= '0;
+    end else if (instr_valid_i && instr_ready) begin
+      used_q[instr_tag]   <= 1'b1;
+      reused_q[instr_tag] <= used_q[instr_tag];
+    end
+  end
+
+  store_req_c :
+  cover property (@(posedge clk_i) rst_ni && mem_req_valid && mem_req_ready_i && mem_req.store);
+  load_req_c :
+  cover property (@(posedge clk_i) rst_ni && mem_req_valid && mem_req_ready_i && !mem_req.store);
+  killed_held_c :
+  cover property (@(posedge clk_i) rst_ni && mem_req_valid && u_props.owner_found &&
+      slots[u_props.slot_q[u_props.owner]].killed);
+  drop_c :
+  cover property (@(posedge clk_i) rst_ni && lid_drop_valid);
+  reused_c :
+  cover property (@(posedge clk_i) rst_ni && mem_req_valid && mem_req_ready_i &&
+      u_props.owner_found && reused_q[u_props.slot_q[u_props.owner]]);
+
+  // outputs that no property reads
+  logic unused;
+  assign unused = ^{ord_pending, alloc_valid, alloc_slot, free_valid, free_slot, tval_req_valid,
+                    tval_req_slot, tval_req_vreg, buf_rd_en, buf_rd_slot, cpl};
+
+endmodule

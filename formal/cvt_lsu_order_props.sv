@@ -1,0 +1,170 @@
+module cvt_lsu_order_props
+  import cvt_pkg::*;
+  import cvt_lsu_pkg::*;
+#(
+    parameter int unsigned Depth = 8
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic instr_valid_i,
+    input logic instr_ready_o,
+    input tag_t instr_tag_o,
+
+    input lsu_slot_t [LsuSlots-1:0] slot_o,
+    input tag_mask_t                ord_clear_i,
+
+    input logic     req_valid_i,
+    input lsu_req_t req_i,
+    input logic     req_ready_o,
+
+    input logic                            mem_req_valid_o,
+    input logic [$bits(lsu_mem_req_t)-1:0] mem_req_o,
+    input logic                            mem_req_ready_i
+);
+
+  localparam int unsigned PtrW = $clog2(Depth);
+  localparam int unsigned CountW = PtrW + 1;
+
+  typedef logic [PtrW-1:0] ptr_t;
+  typedef logic [CountW-1:0] count_t;
+
+  lsu_mem_req_t mem_req;
+  logic         instr_fire;
+  logic         req_take;
+  logic         mem_take;
+
+  assign mem_req = lsu_mem_req_t'(mem_req_o);
+  assign instr_fire = instr_valid_i && instr_ready_o;
+  assign req_take = req_valid_i && req_ready_o;
+  assign mem_take = mem_req_valid_o && mem_req_ready_i;
+
+  // ordering input seen since the cycle after acceptance
+  tag_mask_t ord_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ord_seen_q <= '0;
+    end else begin
+      ord_seen_q <= ord_seen_q | ord_clear_i;
+      if (instr_fire) begin
+        ord_seen_q[instr_tag_o] <= 1'b0;
+      end
+    end
+  end
+
+  // requests taken by the store path, oldest first
+  ptr_t               head_q;
+  count_t             count_q;
+  tag_t   [Depth-1:0] slot_q;
+  logic   [Depth-1:0] store_q;
+  lid_t   [Depth-1:0] lid_q;
+  logic   [Depth-1:0] stale_q;
+  logic   [Depth-1:0] dead_q;
+  logic   [Depth-1:0] offered_q;
+
+  logic   [Depth-1:0] dead_now;
+  logic               owner_found;
+  ptr_t               owner;
+  count_t             skipped;
+  ptr_t               tail;
+
+  // An entry not yet offered whose slot is killed can never be offered again, so it
+  // is counted as dropped at once. The store path drops it later, at its queue head.
+  always_comb begin
+    for (int e = 0; e < Depth; e++) begin
+      dead_now[e] = dead_q[e] || (!offered_q[e] && !stale_q[e] && slot_o[slot_q[e]].killed);
+    end
+
+    owner_found = 1'b0;
+    owner = head_q;
+    skipped = count_q;
+    for (int i = Depth - 1; i >= 0; i--) begin
+      if (count_t'(i) < count_q && !dead_now[head_q+ptr_t'(i)]) begin
+        owner_found = 1'b1;
+        owner = head_q + ptr_t'(i);
+        skipped = count_t'(i);
+      end
+    end
+    tail = head_q + ptr_t'(count_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      count_q <= '0;
+      stale_q <= '0;
+      dead_q <= '0;
+      offered_q <= '0;
+    end else begin
+      for (int e = 0; e < Depth; e++) begin
+        dead_q[e] <= dead_now[e];
+        if (instr_fire && slot_q[e] == instr_tag_o) begin
+          stale_q[e] <= 1'b1;
+        end
+      end
+      if (mem_req_valid_o && owner_found) begin
+        offered_q[owner] <= 1'b1;
+      end
+
+      head_q  <= head_q + ptr_t'(skipped) + ptr_t'(mem_take && owner_found);
+      count_q <= count_q - skipped - count_t'(mem_take && owner_found) + count_t'(req_take);
+
+      if (req_take) begin
+        stale_q[tail] <= 1'b0;
+        dead_q[tail] <= 1'b0;
+        offered_q[tail] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_take) begin
+      slot_q[tail]  <= req_i.slot;
+      store_q[tail] <= req_i.store;
+      lid_q[tail]   <= req_i.lid;
+    end
+  end
+
+  // expressions checked
+  logic order_ok;
+  logic match_ok;
+  logic depth_ok;
+
+  always_comb begin
+    order_ok = !mem_req_valid_o || (owner_found && !stale_q[owner] && ord_seen_q[slot_q[owner]]);
+    match_ok = !mem_req_valid_o || !owner_found ||
+        (mem_req.store == store_q[owner] && (mem_req.store || mem_req.lid == lid_q[owner]));
+    depth_ok = count_q - skipped + count_t'(req_take) <= count_t'(Depth);
+  end
+
+`ifdef FORMAL
+  mem_order_a :
+  assert property (@(posedge clk_i) !rst_ni || order_ok);
+  mem_match_a :
+  assert property (@(posedge clk_i) !rst_ni || match_ok);
+  shadow_depth_a :
+  assert property (@(posedge clk_i) !rst_ni || depth_ok);
+`else
+  // verilator lint_off SYNCASYNCNET
+  mem_order_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_valid_o |-> owner_found && !stale_q[owner] && ord_seen_q[slot_q[owner]])
+  else
+    $error(
+        "cvt_lsu_order_props: memory request offered before the ordering input of its instruction"
+    );
+
+  mem_match_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_valid_o && owner_found |->
+      mem_req.store == store_q[owner] && (mem_req.store || mem_req.lid == lid_q[owner]))
+  else $error("cvt_lsu_order_props: memory request does not match the oldest request taken");
+
+  shadow_depth_a :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      count_q - skipped + count_t'(req_take) <= count_t'(Depth));
+  // verilator lint_on SYNCASYNCNET
+`endif
+
+endmodule
