@@ -1,0 +1,37 @@
+[tasks]
+prove default
+cover
+
+[options]
+prove:
+mode bmc
+depth 16
+cover:
+mode cover
+depth 12
+--
+
+[engines]
+prove: smtbmc bitwuzla
+cover: smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS --top cvt_lsu_commit_formal cvt_pkg.sv cvt_lsu_pkg.sv cvt_lsu_queue_tval.sv cvt_lsu_queue.sv cvt_lsu_agu_setup.sv cvt_lsu_agu.sv cvt_lsu_commit_props.sv cvt_lsu_commit_formal.sv
+prep -top cvt_lsu_commit_formal
+flatten
+select -assert-any w:dut_agu.o_wrap
+cutpoint w:dut_agu.o_wrap
+opt -fast
+select -set coi t:$check %ci*
+delete t:* @coi %d
+opt -fast
+
+[files]
+../rtl/cvt_pkg.sv
+../rtl/cvt_lsu_pkg.sv
+../rtl/cvt_lsu_queue_tval.sv
+../rtl/cvt_lsu_queue.sv
+../rtl/cvt_lsu_agu_setup.sv
+../rtl/cvt_lsu_agu.sv
+cvt_lsu_commit_props.sv
+cvt_lsu_commit_formal.sv
