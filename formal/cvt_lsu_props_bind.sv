@@ -42,3 +42,64 @@ bind cvt_lsu_queue cvt_lsu_queue_props u_queue_props (
     .tval_busy        (tval_busy),
     .tval_slot        (tval_slot)
 );
+
+bind cvt_lsu_top cvt_lsu_order_props u_order_props (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .instr_valid_i  (instr_valid_i),
+    .instr_ready_o  (instr_ready_o),
+    .instr_tag_o    (instr_tag_o),
+    .slot_o         (slot),
+    .ord_clear_i    (ord_clear_i),
+    .req_valid_i    (req_valid),
+    .req_i          (req),
+    .req_ready_o    (req_ready),
+    .mem_req_valid_o(mem_req_valid_o),
+    .mem_req_o      (mem_req_o),
+    .mem_req_ready_i(mem_req_ready_i)
+);
+
+bind cvt_lsu_top cvt_lsu_commit_props u_commit_props (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .instr_valid_i (instr_valid_i),
+    .instr_store_i (instr_i.store),
+    .instr_ready_o (instr_ready_o),
+    .instr_tag_o   (instr_tag_o),
+    .commit_valid_i(commit_valid_i),
+    .commit_tag_i  (commit_tag_i),
+    .elem_valid_o  (elem_valid_o),
+    .elem_tag_o    (elem_o.tag),
+    .elem_store_o  (elem_o.store)
+);
+
+bind cvt_lsu_top cvt_lsu_rfwr_props u_rfwr_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .instr_valid_i(instr_valid_i),
+    .instr_ready_o(instr_ready_o),
+    .instr_tag_o  (instr_tag_o),
+    .cpl_valid_o  (cpl_valid_o),
+    .cpl_tag_o    (cpl_o.tag),
+    .slot_o       (slot),
+    .rfwr_valid_o (rfwr_valid_o),
+    .rfwr_tag_o   (rfwr_o.tag),
+    .rfwr_ready_i (rfwr_ready_i)
+);
+
+bind cvt_lsu_top cvt_lsu_rfwr_fault_props u_rfwr_fault_props (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .instr_valid_i(instr_valid_i),
+    .instr_nf_i   (instr_i.nf),
+    .instr_eew_i  (instr_i.eew),
+    .instr_emul_i (instr_i.emul),
+    .instr_ready_o(instr_ready_o),
+    .instr_tag_o  (instr_tag_o),
+    .slot_o       (slot),
+    .rfwr_valid_o (rfwr_valid_o),
+    .rfwr_tag_o   (rfwr_o.tag),
+    .rfwr_vreg_o  (rfwr_o.vreg),
+    .rfwr_be_o    (rfwr_o.be),
+    .rfwr_ready_i (rfwr_ready_i)
+);

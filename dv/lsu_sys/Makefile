@@ -3,7 +3,9 @@ BUILD   ?= $(ROOT)/build/lsu_sys
 RTL_F   := $(ROOT)/rtl/cvt.f
 LSU_F   := $(ROOT)/rtl/cvt_lsu.f
 TOP_SV  := $(ROOT)/dv/lsu_sys/lsu_sys_top.sv
-SOURCES := $(wildcard $(ROOT)/rtl/*.sv) $(RTL_F) $(LSU_F) $(TOP_SV)
+CHECKERS := $(addprefix $(ROOT)/formal/,cvt_lsu_queue_props.sv cvt_lsu_order_props.sv \
+  cvt_lsu_commit_props.sv cvt_lsu_rfwr_props.sv cvt_lsu_rfwr_fault_props.sv cvt_lsu_props_bind.sv)
+SOURCES := $(wildcard $(ROOT)/rtl/*.sv) $(RTL_F) $(LSU_F) $(CHECKERS) $(TOP_SV)
 TB_CPP  := $(wildcard $(ROOT)/dv/lsu_sys/*.cpp) $(ROOT)/dv/model/cvt_model.cpp \
            $(ROOT)/dv/lsu_model/lsu_model.cpp
 TB_HDR  := $(wildcard $(ROOT)/dv/lsu_sys/*.h) $(ROOT)/dv/model/cvt_model.h $(ROOT)/dv/lsu_model/lsu_model.h
@@ -22,7 +24,7 @@ all: $(BUILD)/lsu_sys
 
 $(BUILD)/lsu_sys: $(SOURCES) $(TB_CPP) $(TB_HDR)
 	@mkdir -p $(BUILD)
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/obj -f rtl/cvt.f $(LSU_FILES) $(TOP_SV) $(TB_CPP) -o $@
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/obj -f rtl/cvt.f $(LSU_FILES) $(CHECKERS) $(TOP_SV) $(TB_CPP) -o $@
 
 test: $(BUILD)/lsu_sys
 	cd $(ROOT) && LSU_SYS_BIN=$(BUILD) dv/lsu_sys/run_tests.sh $(JOBS)

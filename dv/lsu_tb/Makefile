@@ -1,6 +1,7 @@
 ROOT    := $(abspath ../..)
 BUILD   ?= $(ROOT)/build/lsu_tb
-CHECKERS := $(ROOT)/formal/cvt_lsu_queue_props.sv $(ROOT)/formal/cvt_lsu_props_bind.sv
+CHECKERS := $(addprefix $(ROOT)/formal/,cvt_lsu_queue_props.sv cvt_lsu_order_props.sv \
+  cvt_lsu_commit_props.sv cvt_lsu_rfwr_props.sv cvt_lsu_rfwr_fault_props.sv cvt_lsu_props_bind.sv)
 SOURCES := $(wildcard $(ROOT)/rtl/*.sv) $(ROOT)/rtl/cvt_lsu.f $(CHECKERS) $(ROOT)/dv/lsu_tb/lsu_tb_top.sv
 TB_CPP  := $(wildcard $(ROOT)/dv/lsu_tb/*.cpp) $(ROOT)/dv/lsu_model/lsu_model.cpp
 TB_HDR  := $(wildcard $(ROOT)/dv/lsu_tb/*.h) $(ROOT)/dv/lsu_model/lsu_model.h
