@@ -260,14 +260,14 @@ model:
 FORMAL_DIR ?= formal
 FORMAL_OUT ?= $(BUILD_DIR)/formal
 FORMAL_PROOFS ?= cvt_ctx_fence cvt_page_walker cvt_miss_tracker cvt_fault_unit cvt_fence_fill \
-  cvt_fence_fill_cover cvt_lsu_queue
+  cvt_fence_fill_cover cvt_lsu_queue cvt_lsu_order cvt_lsu_commit cvt_lsu_rfwr cvt_lsu_rfwr_fault
 FORMAL_TIMEOUT ?= 300
 SBY ?= sby
 
 .PHONY: formal
 
 # proofs whose .sby file also has a cover task, run to show the depths the proof reaches
-FORMAL_COVERS ?= cvt_fault_unit cvt_lsu_queue
+FORMAL_COVERS ?= cvt_fault_unit cvt_lsu_queue cvt_lsu_order cvt_lsu_commit cvt_lsu_rfwr
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS)) $(addprefix formal-cover-,$(FORMAL_COVERS))
 	@echo "formal: $(words $(FORMAL_PROOFS) $(FORMAL_COVERS)) runs passed"
