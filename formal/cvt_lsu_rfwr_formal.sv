@@ -430,6 +430,59 @@ module cvt_lsu_rfwr_formal
     end
   end
 
+  // induction helpers, tying the write pipeline and the queue to the checker
+  if (!FaultRule) begin : g_live_helpers
+    tag_mask_t write_busy;
+    logic      ports_ok;
+    tag_mask_t busy_ok;
+    tag_mask_t record_ok;
+    tag_mask_t written_ok;
+
+    always_comb begin
+      write_busy = '0;
+      if (dut_load.u_rfwr.rd_valid_q) write_busy[dut_load.u_rfwr.rd_slot_q] = 1'b1;
+      if (dut_load.u_rfwr.be_valid_q) write_busy[dut_load.u_rfwr.be_slot_q] = 1'b1;
+      for (int n = 0; n < 4; n++) begin
+        logic [1:0] distance;
+        distance = 2'(n) - dut_load.u_rfwr.out_head_q;
+        if (3'(distance) < dut_load.u_rfwr.out_count_q) begin
+          write_busy[dut_load.u_rfwr.out_q[n].slot] = 1'b1;
+        end
+      end
+
+      ports_ok = g_live.u_props.held_q == dut_load.u_rfwr.offered_q &&
+          g_live.u_props.cpl_seen_q == dut_queue.cpl_sent_q &&
+          dut_load.u_rfwr.out_count_q <= 3'd4 && dut_load.u_rfwr.committed <= 4'd4 &&
+          dut_load.u_rfwr.out_tail_q == dut_load.u_rfwr.out_head_q + 2'(dut_load.u_rfwr.out_count_q) &&
+          (!dut_load.u_rfwr.offered_q || rfwr_valid) &&
+          (!dut_queue.cpl_valid_q || (dut_queue.cpl_sent_q[dut_queue.cpl_q.tag] &&
+           dut_queue.valid_q[dut_queue.cpl_q.tag] && !dut_queue.retired_q[dut_queue.cpl_q.tag]));
+
+      for (int s = 0; s < LsuSlots; s++) begin
+        busy_ok[s] = !write_busy[s] ||
+            (dut_queue.valid_q[s] && !dut_queue.cpl_sent_q[s] && !slot_instr[s].store);
+        record_ok[s] = !dut_queue.valid_q[s] ||
+            ((!dut_queue.retired_q[s] || dut_queue.cpl_sent_q[s]) &&
+             (!dut_queue.cpl_sent_q[s] || dut_queue.retired_q[s] ||
+              (dut_queue.cpl_valid_q && dut_queue.cpl_q.tag == tag_t'(s))));
+        written_ok[s] = (!dut_queue.rec_q[s] || rows_closed_q[s] == '1) &&
+            (!dut_queue.valid_q[s] || !dut_queue.cpl_sent_q[s] || slot_instr[s].store ||
+             (alloc_valid && alloc_slot == tag_t'(s)) ||
+             (dut_queue.rec_q[s] &&
+              (dut_load.u_rfwr.in_group[s] & ~dut_load.u_rfwr.written_q[s]) == '0));
+      end
+    end
+
+    ports_a :
+    assert property (@(posedge clk_i) !rst_ni || ports_ok);
+    busy_a :
+    assert property (@(posedge clk_i) !rst_ni || &busy_ok);
+    record_a :
+    assert property (@(posedge clk_i) !rst_ni || &record_ok);
+    written_a :
+    assert property (@(posedge clk_i) !rst_ni || &written_ok);
+  end
+
   // cases the environment must reach
   rfwr_c :
   cover property (@(posedge clk_i) rst_ni && rfwr_valid && rfwr_ready_i);
