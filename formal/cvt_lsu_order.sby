@@ -4,8 +4,8 @@ cover
 
 [options]
 prove:
-mode bmc
-depth 14
+mode prove
+depth 10
 cover:
 mode cover
 depth 12

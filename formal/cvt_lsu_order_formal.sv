@@ -313,6 +313,153 @@ module cvt_lsu_order_formal
     end
   end
 
+  // induction helpers, tying the store path's requests and the queue to the checker
+  localparam int unsigned Held = 5;
+
+  logic [Held-1:0] held_valid;
+  tag_t [Held-1:0] held_slot;
+  logic [Held-1:0] held_store;
+  lid_t [Held-1:0] held_lid;
+  logic [Held-1:0] held_offered;
+  logic [Held-1:0] held_gone;
+  logic [     2:0] held_count;
+  logic            list_ok;
+  logic            queue_ok;
+  logic            path_ok;
+  logic            lids_ok;
+
+  always_comb begin
+    held_valid = '0;
+    held_slot = '0;
+    held_store = '0;
+    held_lid = '0;
+    held_offered = '0;
+    held_count = '0;
+    for (int e = 0; e < 3; e++) begin
+      if (dut_store.out_valid_q[e] || dut_store.out_open_q[e]) begin
+        held_slot[held_count] = dut_store.out_q[e].slot;
+        held_store[held_count] = dut_store.out_q[e].store;
+        held_lid[held_count] = dut_store.out_q[e].lid;
+        held_offered[held_count] = e == 0 && dut_store.out_valid_q[0] && dut_store.out_offered_q;
+        held_count = held_count + 3'd1;
+      end
+    end
+    if (dut_store.s2_valid_q && dut_store.s2_first_q) begin
+      held_slot[held_count] = dut_store.s2_slot_q;
+      held_store[held_count] = dut_store.s2_store_q;
+      held_lid[held_count] = dut_store.s2_lid_q;
+      held_count = held_count + 3'd1;
+    end
+    if (dut_store.s1_valid_q && dut_store.s1_first_q) begin
+      held_slot[held_count] = dut_store.s1_req_q.slot;
+      held_store[held_count] = dut_store.s1_req_q.store;
+      held_lid[held_count] = dut_store.s1_req_q.lid;
+      held_count = held_count + 3'd1;
+    end
+    for (int i = 0; i < Held; i++) begin
+      held_valid[i] = 3'(i) < held_count;
+      held_gone[i]  = slots[held_slot[i]].killed && !held_offered[i];
+    end
+
+    // the checker's list is the store path's, less a run of dropped requests at its head
+    list_ok = 1'b0;
+    for (int k = 0; k <= Held; k++) begin
+      logic match;
+      match = 32'(held_count) == k + 32'(u_props.count_q);
+      for (int i = 0; i < Held; i++) begin
+        if (i < k && held_valid[i]) match = match && held_gone[i];
+        if (i >= k && held_valid[i]) begin
+          match = match &&
+              u_props.slot_q[u_props.head_q+3'(i-k)] == held_slot[i] &&
+              u_props.store_q[u_props.head_q+3'(i-k)] == held_store[i] &&
+              (held_store[i] || u_props.lid_q[u_props.head_q+3'(i-k)] == held_lid[i]) &&
+              !u_props.stale_q[u_props.head_q+3'(i-k)] &&
+              u_props.offered_q[u_props.head_q+3'(i-k)] == held_offered[i] &&
+              u_props.dead_now[u_props.head_q+3'(i-k)] == held_gone[i];
+        end
+      end
+      if (k <= 32'(held_count)) list_ok = list_ok || match;
+    end
+
+    queue_ok = (!dut_queue.cpl_valid_q || (dut_queue.cpl_sent_q[dut_queue.cpl_q.tag] &&
+        dut_queue.valid_q[dut_queue.cpl_q.tag] && !dut_queue.retired_q[dut_queue.cpl_q.tag])) &&
+        retired_q == dut_queue.retired_q && beat_q == dut_queue.beat_q && rec_q == dut_queue.rec_q;
+    for (int s = 0; s < LsuSlots; s++) begin
+      queue_ok = queue_ok && (!dut_queue.valid_q[s] ||
+          ((!dut_queue.retired_q[s] || dut_queue.cpl_sent_q[s]) &&
+           (!dut_queue.cpl_sent_q[s] || dut_queue.rec_q[s]) &&
+           (!dut_queue.cpl_sent_q[s] || dut_queue.retired_q[s] ||
+            (dut_queue.cpl_valid_q && dut_queue.cpl_q.tag == tag_t'(s)))));
+    end
+
+    path_ok = (!dut_store.out_offered_q || dut_store.out_valid_q[0]) &&
+        3'(dut_store.out_count) + 3'(dut_store.s2_valid_q && dut_store.s2_first_q) <= 3'd3 &&
+        (!dut_store.s2_valid_q || !dut_store.s2_first_q || dut_store.out_open_q == '0) &&
+        (dut_store.out_open_q == '0 ||
+         dut_store.out_open_q == (3'b001 << (dut_store.out_count - 2'd1))) &&
+        (!dut_store.s2_valid_q || dut_store.s2_first_q ||
+         dut_store.out_open_q[dut_store.out_count-2'd1]) &&
+        (!dut_store.s2_valid_q || dut_store.s2_last_q ||
+         (dut_store.s1_valid_q && !dut_store.s1_first_q)) &&
+        (!dut_store.s1_valid_q || dut_store.s1_first_q ||
+         (dut_store.s2_valid_q && !dut_store.s2_last_q) || dut_store.out_open_q != '0) &&
+        (!dut_store.s1_valid_q || dut_store.s1_first_q || !dut_store.s2_valid_q ||
+         dut_store.s2_first_q || dut_store.out_open_q != '0) &&
+        (dut_store.out_open_q == '0 || (dut_store.s1_valid_q && !dut_store.s1_first_q) ||
+         (dut_store.s2_valid_q && !dut_store.s2_first_q));
+    for (int e = 1; e < 3; e++) begin
+      path_ok = path_ok && (!(dut_store.out_valid_q[e] || dut_store.out_open_q[e]) ||
+                            dut_store.out_valid_q[e-1]);
+    end
+    for (int e = 0; e < 3; e++) begin
+      path_ok = path_ok && !(dut_store.out_valid_q[e] && dut_store.out_open_q[e]);
+    end
+    // a request in flight between passes belongs to the one that s1 still holds
+    if (dut_store.s1_valid_q && !dut_store.s1_first_q) begin
+      if (dut_store.s2_valid_q && !dut_store.s2_last_q) begin
+        path_ok = path_ok && dut_store.s2_slot_q == dut_store.s1_req_q.slot &&
+            dut_store.s2_store_q == dut_store.s1_req_q.store &&
+            dut_store.s2_lid_q == dut_store.s1_req_q.lid;
+      end
+      if (dut_store.out_open_q != '0) begin
+        path_ok = path_ok &&
+            dut_store.out_q[dut_store.out_count-2'd1].slot == dut_store.s1_req_q.slot &&
+            dut_store.out_q[dut_store.out_count-2'd1].store == dut_store.s1_req_q.store &&
+            dut_store.out_q[dut_store.out_count-2'd1].lid == dut_store.s1_req_q.lid;
+      end
+    end
+
+    lids_ok = 1'b1;
+    for (int i = 0; i < Held; i++) begin
+      if (held_valid[i]) begin
+        lids_ok = lids_ok && u_props.ord_seen_q[held_slot[i]] && slots[held_slot[i]].valid &&
+            !dut_queue.cpl_sent_q[held_slot[i]] &&
+            held_store[i] == slot_instr[held_slot[i]].store;
+        if (!held_store[i]) begin
+          lids_ok = lids_ok && 32'(held_lid[i]) < LoadIds && lid_busy_q[held_lid[i]] &&
+              !lid_sent_q[held_lid[i]] && lid_slot_q[held_lid[i]] == held_slot[i];
+          for (int j = 0; j < Held; j++) begin
+            if (j != i && held_valid[j] && !held_store[j]) begin
+              lids_ok = lids_ok && held_lid[j] != held_lid[i];
+            end
+          end
+        end
+      end
+    end
+    for (int l = 0; l < LoadIds; l++) begin
+      lids_ok = lids_ok && (!lid_sent_q[l] || lid_busy_q[l]);
+    end
+  end
+
+  list_a :
+  assert property (@(posedge clk_i) !rst_ni || list_ok);
+  queue_a :
+  assert property (@(posedge clk_i) !rst_ni || queue_ok);
+  path_a :
+  assert property (@(posedge clk_i) !rst_ni || path_ok);
+  lids_a :
+  assert property (@(posedge clk_i) !rst_ni || lids_ok);
+
   // cases the environment must reach
   tag_mask_t used_q;
   tag_mask_t reused_q;
