@@ -4,8 +4,8 @@ cover
 
 [options]
 prove:
-mode bmc
-depth 16
+mode prove
+depth 12
 cover:
 mode cover
 depth 12

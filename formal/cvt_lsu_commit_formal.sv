@@ -283,6 +283,91 @@ module cvt_lsu_commit_formal
     end
   end
 
+  // induction helpers, tying the address generator's stages and the queue to the checker
+  tag_mask_t agu_holds;
+  tag_mask_t agu_open;
+  logic      queue_ok;
+  tag_mask_t stage_ok;
+
+  always_comb begin
+    agu_holds = '0;
+    agu_open  = '0;
+    if (elem_valid) begin
+      agu_holds[elem.tag] = 1'b1;
+      agu_open[elem.tag]  = 1'b1;
+    end
+    if (dut_agu.a_valid_q) begin
+      agu_holds[dut_agu.a_q.slot] = 1'b1;
+      if (!dut_agu.closed_q[dut_agu.a_q.slot]) agu_open[dut_agu.a_q.slot] = 1'b1;
+    end
+    if (dut_agu.ctx_valid_q && !dut_agu.gen_done_q) begin
+      agu_holds[dut_agu.ctx_q.slot] = 1'b1;
+      if (!dut_agu.closed_q[dut_agu.ctx_q.slot]) agu_open[dut_agu.ctx_q.slot] = 1'b1;
+    end
+
+    queue_ok = u_props.committed_q == dut_queue.committed_q &&
+        (!dut_agu.u_setup.setup_valid_q || !dut_agu.u_setup.prep_valid_q ||
+         dut_agu.u_setup.setup_q.slot != dut_agu.u_setup.prep_q.slot) &&
+        (!dut_queue.cpl_valid_q || (dut_queue.cpl_sent_q[dut_queue.cpl_q.tag] &&
+         dut_queue.valid_q[dut_queue.cpl_q.tag] && !dut_queue.retired_q[dut_queue.cpl_q.tag]));
+    for (int s = 0; s < LsuSlots; s++) begin
+      queue_ok = queue_ok && u_props.store_q[s] == slot_instr[s].store &&
+          (!dut_queue.valid_q[s] ||
+           ((!dut_queue.rec_q[s] || ended_q[s]) &&
+            (!dut_queue.retired_q[s] || dut_queue.cpl_sent_q[s]) &&
+            (!dut_queue.cpl_sent_q[s] || dut_queue.rec_q[s]) &&
+            (!dut_queue.cpl_sent_q[s] || dut_queue.retired_q[s] ||
+             (dut_queue.cpl_valid_q && dut_queue.cpl_q.tag == tag_t'(s)))));
+    end
+
+    for (int s = 0; s < LsuSlots; s++) begin
+      logic pending;
+      logic setup_here;
+      pending = alloc_valid && alloc_slot == tag_t'(s);
+      setup_here = (dut_agu.u_setup.setup_valid_q && dut_agu.u_setup.setup_q.slot == tag_t'(s)) ||
+          (dut_agu.u_setup.prep_valid_q && dut_agu.u_setup.prep_q.slot == tag_t'(s));
+      stage_ok[s] = 1'b1;
+      if (agu_holds[s]) begin
+        stage_ok[s] = stage_ok[s] && slots[s].valid && !pending && !dut_queue.rec_q[s] &&
+            !dut_agu.done_q[s] && dut_agu.u_setup.setup_seen_q[s] && !setup_here;
+      end
+      if (agu_open[s]) begin
+        stage_ok[s] = stage_ok[s] && !ended_q[s];
+      end
+      if (elem_valid && elem.tag == tag_t'(s)) begin
+        stage_ok[s] = stage_ok[s] && elem.store == slot_instr[s].store &&
+            dut_agu.offered_q[s] && (!elem.last || dut_agu.closed_q[s]);
+      end
+      if (slots[s].valid && !pending && ended_q[s]) begin
+        stage_ok[s] = stage_ok[s] && dut_agu.closed_q[s];
+      end
+      if (dut_agu.a_valid_q && dut_agu.a_q.slot == tag_t'(s)) begin
+        stage_ok[s] = stage_ok[s] && dut_agu.a_q.store == slot_instr[s].store &&
+            (!dut_agu.a_q.last || !dut_agu.ctx_valid_q || dut_agu.gen_done_q ||
+             dut_agu.ctx_q.slot != tag_t'(s));
+      end
+      if (dut_agu.ctx_valid_q && !dut_agu.gen_done_q && dut_agu.ctx_q.slot == tag_t'(s)) begin
+        stage_ok[s] = stage_ok[s] && dut_agu.ctx_ins_q.store == slot_instr[s].store;
+      end
+      if (setup_here) begin
+        stage_ok[s] = stage_ok[s] && slots[s].valid && !ended_q[s] && !pending &&
+            !dut_agu.offered_q[s] && !dut_agu.done_q[s] && dut_agu.u_setup.setup_seen_q[s];
+      end
+      if (slots[s].valid && !pending &&
+          (dut_agu.offered_q[s] || ended_q[s] || dut_agu.done_q[s])) begin
+        stage_ok[s] = stage_ok[s] && dut_agu.u_setup.setup_seen_q[s];
+      end
+      if (slots[s].valid && !pending && dut_agu.offered_q[s] && slot_instr[s].store) begin
+        stage_ok[s] = stage_ok[s] && slots[s].committed;
+      end
+    end
+  end
+
+  queue_a :
+  assert property (@(posedge clk_i) !rst_ni || queue_ok);
+  stage_a :
+  assert property (@(posedge clk_i) !rst_ni || &stage_ok);
+
   // cases the environment must reach
   tag_mask_t used_q;
   tag_mask_t reused_q;
