@@ -293,7 +293,7 @@ Chaco-VTLB connected by the system testbench.
 | tests | every test passes | the five unit testbenches pass, the block testbench passes its 232 runs and 52 in each of the medium and small configurations, and the system testbench its 109 | `make test` |
 | lint and elaboration | clean | clean | `make lint`, `make elab` |
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +986.7 ps, no failing path, 405,976 cells with 59,285 registers, 57,091 um2, with the speed goal (see known issues) | `make synth-lsu` |
-| line and branch coverage | 90% | lines 100.0% (450 of 450), branches 99.9% (669 of 670), 6 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
+| line and branch coverage | 90% | lines 100.0% (462 of 462), branches 100.0% (695 of 695), 7 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
 | formal proofs | at small sizes | the instruction queue proved unbounded by k-induction at depth 4 (one completion record per surviving instruction, the tag free rule, the first-beat hold, the lowest fault kept, a killed head freed within 3 cycles); its cover run reaches all 6 cover points | `make formal` |
 | mutants | 30, at most two waived | 28 killed, 2 waived as equivalent (m60 and m64, reasons in the table) | `make mutants` |
 | Spike check | none | 2 programs, 218 vector instructions of every form, masked and from vstart, on 4 KiB and 2 MiB pages, as supervisor accesses with SUM clear and set and in U mode, 104 traps (90 page faults, 14 PMP access faults) and 6 trims: cause, tval, vstart, registers and memory equal | `make spike` |
