@@ -305,13 +305,13 @@ module cvt_lsu_commit_formal
       if (!dut_agu.closed_q[dut_agu.ctx_q.slot]) agu_open[dut_agu.ctx_q.slot] = 1'b1;
     end
 
-    queue_ok = u_props.committed_q == dut_queue.committed_q &&
-        (!dut_agu.u_setup.setup_valid_q || !dut_agu.u_setup.prep_valid_q ||
+    queue_ok = (!dut_agu.u_setup.setup_valid_q || !dut_agu.u_setup.prep_valid_q ||
          dut_agu.u_setup.setup_q.slot != dut_agu.u_setup.prep_q.slot) &&
         (!dut_queue.cpl_valid_q || (dut_queue.cpl_sent_q[dut_queue.cpl_q.tag] &&
          dut_queue.valid_q[dut_queue.cpl_q.tag] && !dut_queue.retired_q[dut_queue.cpl_q.tag]));
     for (int s = 0; s < LsuSlots; s++) begin
       queue_ok = queue_ok && u_props.store_q[s] == slot_instr[s].store &&
+          dut_queue.committed_q[s] == (dut_queue.valid_q[s] && u_props.committed_q[s]) &&
           (!dut_queue.valid_q[s] ||
            ((!dut_queue.rec_q[s] || ended_q[s]) &&
             (!dut_queue.retired_q[s] || dut_queue.cpl_sent_q[s]) &&

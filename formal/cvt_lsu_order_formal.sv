@@ -69,6 +69,7 @@ module cvt_lsu_order_formal
 
   lsu_req_t                    req;
   logic                        req_ready;
+  logic                        req_direct;
   logic         [NumBanks-1:0] buf_rd_en;
   tag_t         [NumBanks-1:0] buf_rd_slot;
   logic                        mem_req_valid;
@@ -159,6 +160,7 @@ module cvt_lsu_order_formal
       .req_valid_i     (req_valid_i),
       .req_i           (req),
       .req_ready_o     (req_ready),
+      .req_direct_o    (req_direct),
       .buf_rd_en_o     (buf_rd_en),
       .buf_rd_slot_o   (buf_rd_slot),
       .buf_rd_data_i   ('0),
@@ -181,6 +183,7 @@ module cvt_lsu_order_formal
       .req_valid_i    (req_valid_i),
       .req_i          (req),
       .req_ready_o    (req_ready),
+      .req_direct_o   (req_direct),
       .mem_req_valid_o(mem_req_valid),
       .mem_req_o      (mem_req),
       .mem_req_ready_i(mem_req_ready_i)
@@ -463,14 +466,19 @@ module cvt_lsu_order_formal
   // cases the environment must reach
   tag_mask_t used_q;
   tag_mask_t reused_q;
+  logic      stored_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       used_q   <= '0;
       reused_q <= '0;
-    end else if (instr_valid_i && instr_ready) begin
-      used_q[instr_tag]   <= 1'b1;
-      reused_q[instr_tag] <= used_q[instr_tag];
+      stored_q <= 1'b0;
+    end else begin
+      if (mem_req_valid && mem_req_ready_i && mem_req.store) stored_q <= 1'b1;
+      if (instr_valid_i && instr_ready) begin
+        used_q[instr_tag]   <= 1'b1;
+        reused_q[instr_tag] <= used_q[instr_tag];
+      end
     end
   end
 
@@ -478,6 +486,12 @@ module cvt_lsu_order_formal
   cover property (@(posedge clk_i) rst_ni && mem_req_valid && mem_req_ready_i && mem_req.store);
   load_req_c :
   cover property (@(posedge clk_i) rst_ni && mem_req_valid && mem_req_ready_i && !mem_req.store);
+  direct_after_store_c :
+  cover property (@(posedge clk_i) rst_ni && req_valid_i && req_direct && mem_req_ready_i &&
+      stored_q);
+  queued_load_c :
+  cover property (@(posedge clk_i) rst_ni && mem_req_valid && mem_req_ready_i && !mem_req.store &&
+      !(req_valid_i && req_direct));
   killed_held_c :
   cover property (@(posedge clk_i) rst_ni && mem_req_valid && u_props.owner_found &&
       slots[u_props.slot_q[u_props.owner]].killed);

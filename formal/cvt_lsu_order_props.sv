@@ -17,6 +17,7 @@ module cvt_lsu_order_props
     input logic     req_valid_i,
     input lsu_req_t req_i,
     input logic     req_ready_o,
+    input logic     req_direct_o,
 
     input logic                            mem_req_valid_o,
     input logic [$bits(lsu_mem_req_t)-1:0] mem_req_o,
@@ -32,11 +33,13 @@ module cvt_lsu_order_props
   lsu_mem_req_t mem_req;
   logic         instr_fire;
   logic         req_take;
+  logic         direct;
   logic         mem_take;
 
   assign mem_req = lsu_mem_req_t'(mem_req_o);
   assign instr_fire = instr_valid_i && instr_ready_o;
-  assign req_take = req_valid_i && req_ready_o;
+  assign req_take = req_valid_i && req_ready_o && !req_direct_o;
+  assign direct = req_valid_i && req_direct_o;
   assign mem_take = mem_req_valid_o && mem_req_ready_i;
 
   // ordering input seen since the cycle after acceptance
@@ -103,12 +106,13 @@ module cvt_lsu_order_props
           stale_q[e] <= 1'b1;
         end
       end
-      if (mem_req_valid_o && owner_found) begin
+      if (mem_req_valid_o && owner_found && !direct) begin
         offered_q[owner] <= 1'b1;
       end
 
-      head_q  <= head_q + ptr_t'(skipped) + ptr_t'(mem_take && owner_found);
-      count_q <= count_q - skipped - count_t'(mem_take && owner_found) + count_t'(req_take);
+      head_q  <= head_q + ptr_t'(skipped) + ptr_t'(mem_take && owner_found && !direct);
+      count_q <= count_q - skipped - count_t'(mem_take && owner_found && !direct) +
+          count_t'(req_take);
 
       if (req_take) begin
         stale_q[tail] <= 1'b0;
@@ -131,10 +135,15 @@ module cvt_lsu_order_props
   logic match_ok;
   logic depth_ok;
 
+  // A load that finds the store path empty is offered straight from issue, so it owns the
+  // port only while no older request is left in the path.
   always_comb begin
-    order_ok = !mem_req_valid_o || (owner_found && !stale_q[owner] && ord_seen_q[slot_q[owner]]);
-    match_ok = !mem_req_valid_o || !owner_found ||
-        (mem_req.store == store_q[owner] && (mem_req.store || mem_req.lid == lid_q[owner]));
+    order_ok = !mem_req_valid_o || (direct ? !owner_found && ord_seen_q[req_i.slot] :
+        owner_found && !stale_q[owner] && ord_seen_q[slot_q[owner]]);
+    match_ok = !mem_req_valid_o ||
+        (direct ? !mem_req.store && mem_req.lid == req_i.lid :
+         !owner_found || (mem_req.store == store_q[owner] &&
+                          (mem_req.store || mem_req.lid == lid_q[owner])));
     depth_ok = count_q - skipped + count_t'(req_take) <= count_t'(Depth);
   end
 
@@ -149,7 +158,7 @@ module cvt_lsu_order_props
   // verilator lint_off SYNCASYNCNET
   mem_order_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_req_valid_o |-> owner_found && !stale_q[owner] && ord_seen_q[slot_q[owner]])
+      mem_req_valid_o |-> order_ok)
   else
     $error(
         "cvt_lsu_order_props: memory request offered before the ordering input of its instruction"
@@ -157,8 +166,7 @@ module cvt_lsu_order_props
 
   mem_match_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      mem_req_valid_o && owner_found |->
-      mem_req.store == store_q[owner] && (mem_req.store || mem_req.lid == lid_q[owner]))
+      mem_req_valid_o |-> match_ok)
   else $error("cvt_lsu_order_props: memory request does not match the oldest request taken");
 
   shadow_depth_a :

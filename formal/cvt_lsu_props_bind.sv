@@ -54,6 +54,7 @@ bind cvt_lsu_top cvt_lsu_order_props u_order_props (
     .req_valid_i    (req_valid),
     .req_i          (req),
     .req_ready_o    (req_ready),
+    .req_direct_o   (req_direct),
     .mem_req_valid_o(mem_req_valid_o),
     .mem_req_o      (mem_req_o),
     .mem_req_ready_i(mem_req_ready_i)
@@ -97,6 +98,9 @@ bind cvt_lsu_top cvt_lsu_rfwr_fault_props u_rfwr_fault_props (
     .instr_ready_o(instr_ready_o),
     .instr_tag_o  (instr_tag_o),
     .slot_o       (slot),
+    .rd_en_o      (rf_rd_en),
+    .rd_slot_o    (rf_rd_slot),
+    .rd_row_o     (rf_rd_row),
     .rfwr_valid_o (rfwr_valid_o),
     .rfwr_tag_o   (rfwr_o.tag),
     .rfwr_vreg_o  (rfwr_o.vreg),

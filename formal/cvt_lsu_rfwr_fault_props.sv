@@ -14,6 +14,10 @@ module cvt_lsu_rfwr_fault_props
 
     input lsu_slot_t [LsuSlots-1:0] slot_o,
 
+    input logic     rd_en_o,
+    input tag_t     rd_slot_o,
+    input reg_idx_t rd_row_o,
+
     input logic     rfwr_valid_o,
     input tag_t     rfwr_tag_o,
     input reg_idx_t rfwr_vreg_o,
@@ -45,6 +49,24 @@ module cvt_lsu_rfwr_fault_props
     end
   end
 
+  // lowest fault of the slot in the cycle each row was read
+  logic      [LsuSlots-1:0][GroupRegs-1:0] read_fault_q;
+  elem_idx_t [LsuSlots-1:0][GroupRegs-1:0] read_fault_k_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_fault_q <= '0;
+    end else if (rd_en_o) begin
+      read_fault_q[rd_slot_o][rd_row_o] <= slot_o[rd_slot_o].fault;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rd_en_o) begin
+      read_fault_k_q[rd_slot_o][rd_row_o] <= slot_o[rd_slot_o].fault_k;
+    end
+  end
+
   // field index of each byte of the written row, rows being field-major
   logic     [FieldW-1:0] field_k[VlenBytes];
   vreg_be_t              above;
@@ -66,7 +88,8 @@ module cvt_lsu_rfwr_fault_props
       group_byte = (FieldW'(reg_in_field) << LineOffW) + FieldW'(b);
       seg = group_byte >> eew;
       field_k[b] = seg * (FieldW'(nf) + FieldW'(1)) + FieldW'(field);
-      above[b] = slot_o[rfwr_tag_o].fault && field_k[b] >= FieldW'(slot_o[rfwr_tag_o].fault_k);
+      above[b] = read_fault_q[rfwr_tag_o][rfwr_vreg_o] &&
+          field_k[b] >= FieldW'(read_fault_k_q[rfwr_tag_o][rfwr_vreg_o]);
     end
   end
 
@@ -87,7 +110,7 @@ module cvt_lsu_rfwr_fault_props
         "cvt_lsu_rfwr_fault_props: register write of slot %0d row %0d enables bytes at or above field %0d",
         rfwr_tag_o,
         rfwr_vreg_o,
-        slot_o[rfwr_tag_o].fault_k
+        read_fault_k_q[rfwr_tag_o][rfwr_vreg_o]
     );
   // verilator lint_on SYNCASYNCNET
 `endif

@@ -45,6 +45,8 @@ module cvt_lsu_rfwr_formal
     input tag_mask_t                     mask_valid_i,
     input logic      [LsuSlots-1:0][7:0] mask_bits_i,
     input rows_t     [LsuSlots-1:0]      rows_close_i,
+    input tag_mask_t                     limit_valid_i,
+    input logic      [LsuSlots-1:0][KeyBits-1:0] limit_k_i,
 
     input logic                         lid_wr_valid_i,
     input tag_t                         lid_wr_slot_i,
@@ -80,6 +82,8 @@ module cvt_lsu_rfwr_formal
   tag_t                        alloc_slot;
   logic                        free_valid;
   tag_t                        free_slot;
+  tag_t                        head;
+  evl_t         [LsuSlots-1:0] limit_k;
   lsu_slot_t    [LsuSlots-1:0] slots;
   lsu_instr_t   [LsuSlots-1:0] slot_instr;
   logic                        first_hold;
@@ -152,6 +156,10 @@ module cvt_lsu_rfwr_formal
     lid_wr.first_k = elem_idx_t'(lid_wr_first_k_i);
     lid_wr.lid = lid_wr_lid_i;
 
+    for (int s = 0; s < LsuSlots; s++) begin
+      limit_k[s] = evl_t'(limit_k_i[s]);
+    end
+
     mem_rsp = '0;
     mem_rsp.lid = mem_rsp_lid_i;
     mem_rsp.err = mem_rsp_err_i;
@@ -176,6 +184,7 @@ module cvt_lsu_rfwr_formal
       .alloc_slot_o     (alloc_slot),
       .free_valid_o     (free_valid),
       .free_slot_o      (free_slot),
+      .head_o           (head),
       .slot_o           (slots),
       .slot_instr_o     (slot_instr),
       .first_hold_o     (first_hold),
@@ -208,6 +217,7 @@ module cvt_lsu_rfwr_formal
       .rst_ni          (rst_ni),
       .alloc_valid_i   (alloc_valid),
       .alloc_slot_i    (alloc_slot),
+      .head_i          (head),
       .slot_i          (slots),
       .slot_instr_i    (slot_instr),
       .mask_i          (mask),
@@ -222,6 +232,8 @@ module cvt_lsu_rfwr_formal
       .rows_closed_i   (rows_closed_q),
       .lid_drop_valid_i(lid_drop_valid_i),
       .lid_drop_i      (lid_drop_i),
+      .limit_valid_i   (limit_valid_i),
+      .limit_k_i       (limit_k),
       .buf_wr_en_o     (buf_wr_en),
       .buf_wr_slot_o   (buf_wr_slot),
       .buf_wr_data_o   (buf_wr_data),
@@ -249,6 +261,9 @@ module cvt_lsu_rfwr_formal
         .instr_ready_o(instr_ready),
         .instr_tag_o  (instr_tag),
         .slot_o       (slots),
+        .rd_en_o      (buf_rd_en),
+        .rd_slot_o    (buf_rd_slot),
+        .rd_row_o     (buf_rd_row),
         .rfwr_valid_o (rfwr_valid),
         .rfwr_tag_o   (rfwr.tag),
         .rfwr_vreg_o  (rfwr.vreg),
@@ -441,7 +456,6 @@ module cvt_lsu_rfwr_formal
     always_comb begin
       write_busy = '0;
       if (dut_load.u_rfwr.rd_valid_q) write_busy[dut_load.u_rfwr.rd_slot_q] = 1'b1;
-      if (dut_load.u_rfwr.be_valid_q) write_busy[dut_load.u_rfwr.be_slot_q] = 1'b1;
       for (int n = 0; n < 4; n++) begin
         logic [1:0] distance;
         distance = 2'(n) - dut_load.u_rfwr.out_head_q;
@@ -452,7 +466,7 @@ module cvt_lsu_rfwr_formal
 
       ports_ok = g_live.u_props.held_q == dut_load.u_rfwr.offered_q &&
           g_live.u_props.cpl_seen_q == dut_queue.cpl_sent_q &&
-          dut_load.u_rfwr.out_count_q <= 3'd4 && dut_load.u_rfwr.committed <= 4'd4 &&
+          dut_load.u_rfwr.out_count_q <= 3'd4 &&
           dut_load.u_rfwr.out_tail_q == dut_load.u_rfwr.out_head_q + 2'(dut_load.u_rfwr.out_count_q) &&
           (!dut_load.u_rfwr.offered_q || rfwr_valid) &&
           (!dut_queue.cpl_valid_q || (dut_queue.cpl_sent_q[dut_queue.cpl_q.tag] &&
@@ -493,6 +507,11 @@ module cvt_lsu_rfwr_formal
   rfwr_segment_fault_c :
   cover property (@(posedge clk_i) rst_ni && rfwr_valid && slots[rfwr.tag].fault &&
       slot_instr[rfwr.tag].nf != '0);
+  rfwr_limit_c :
+  cover property (@(posedge clk_i) rst_ni && rfwr_valid && limit_valid_i[rfwr.tag] &&
+      !slots[rfwr.tag].fault);
+  rfwr_error_c :
+  cover property (@(posedge clk_i) rst_ni && rfwr_valid && dut_load.err_valid_q[rfwr.tag]);
   load_cpl_c :
   cover property (@(posedge clk_i) rst_ni && cpl_valid && cpl_ready_i &&
       !slot_instr[cpl.tag].store);

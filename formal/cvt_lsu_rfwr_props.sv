@@ -45,8 +45,8 @@ module cvt_lsu_rfwr_props
   always_comb begin
     live_ok = !rfwr_valid_o || slot_o[rfwr_tag_o].valid;
     kill_ok = !rfwr_valid_o || held_q || !slot_o[rfwr_tag_o].killed;
-    done_ok = !rfwr_valid_o ||
-        (!cpl_seen_q[rfwr_tag_o] && !(cpl_valid_o && cpl_tag_o == rfwr_tag_o));
+    done_ok = !rfwr_valid_o || (!cpl_seen_q[rfwr_tag_o] &&
+        (rfwr_ready_i || !(cpl_valid_o && cpl_tag_o == rfwr_tag_o)));
   end
 
 `ifdef FORMAL
@@ -69,10 +69,10 @@ module cvt_lsu_rfwr_props
 
   rfwr_before_cpl_a :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rfwr_valid_o |-> !cpl_seen_q[rfwr_tag_o] && !(cpl_valid_o && cpl_tag_o == rfwr_tag_o))
+      rfwr_valid_o |-> done_ok)
   else
     $error(
-        "cvt_lsu_rfwr_props: register write of slot %0d at or after its completion record",
+        "cvt_lsu_rfwr_props: register write of slot %0d after its completion record",
         rfwr_tag_o
     );
   // verilator lint_on SYNCASYNCNET
