@@ -294,7 +294,7 @@ Chaco-VTLB connected by the system testbench.
 | lint and elaboration | clean | clean | `make lint`, `make elab` |
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +986.7 ps, no failing path, 405,976 cells with 59,285 registers, 57,091 um2, with the speed goal (see known issues) | `make synth-lsu` |
 | line and branch coverage | 90% | lines 100.0% (462 of 462), branches 100.0% (695 of 695), 7 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
-| formal proofs | at small sizes | the instruction queue proved unbounded by k-induction at depth 4 (one completion record per surviving instruction, the tag free rule, the first-beat hold, the lowest fault kept, a killed head freed within 3 cycles); its cover run reaches all 6 cover points | `make formal` |
+| formal proofs | at small sizes, a bounded proof states its depth | the instruction queue proved unbounded by k-induction at depth 4; no memory request before its ordering input (queue and store path, k-induction at depth 10), no store beat before its commit (queue and address generator, depth 12) and no register write of a killed or finished instruction (queue and load path, depth 8) proved unbounded; no enabled register write byte above a reported fault bounded at 8 cycles; the four cover runs reach every cover point | `make formal` |
 | mutants | 30, at most two waived | 28 killed, 2 waived as equivalent (m60 and m64, reasons in the table) | `make mutants` |
 | Spike check | none | 2 programs, 218 vector instructions of every form, masked and from vstart, on 4 KiB and 2 MiB pages, as supervisor accesses with SUM clear and set and in U mode, 104 traps (90 page faults, 14 PMP access faults) and 6 trims: cause, tval, vstart, registers and memory equal | `make spike` |
 | ordering protocol models | each run under five minutes | 5 runs, no error (12.4 million states in 51 s in the largest, 61 s in the longest); 12 variants, each with one rule removed, fail as expected | `make model` |
@@ -304,6 +304,11 @@ block was not placed and routed.
 
 ## Known issues
 
+- The proof that no register write enables a byte above a reported fault is
+  bounded at 8 cycles, because each further cycle of the byte enable cut
+  costs more than the proof's time budget allows (`formal/README.rst`). The
+  faults planted to show that the four newer proofs can fail were planted in
+  the RTL before the slot lifetime changes and have not been planted again.
 - The block has not been taken through the release flow. No layout,
   equivalence, netlist test or four-state reset check has run on this RTL.
 - Synthesis closes the clock only with the speed goal that `make synth-lsu`
