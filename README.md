@@ -286,11 +286,11 @@ Chaco-VTLB connected by the system testbench.
 | unit-stride loads, base misaligned by 3 bytes | at least 50 bytes a cycle | 53.02 bytes a cycle | `make test` (`lsu_sys`) |
 | segment loads and stores, NF 2, 3, 4 and 8, EEW 8 and 32, over 8,192 fields | at least 7 fields a cycle | 7.78 to 7.82 fields a cycle for loads, 7.88 for stores | `make test` (`lsu_sys`) |
 | strided and indexed loads and stores, every element in its own line, 20-cycle memory | at least 0.9 elements a cycle | 0.98 (loads) and 0.99 (stores) elements a cycle, strided, ordered and unordered | `make test` (`lsu_sys`) |
-| unordered indexed loads, eight elements in one line | at least 6 elements a cycle | 6.24 elements a cycle | `make test` (`lsu_sys`) |
+| unordered indexed loads, eight elements in one line | at least 6 elements a cycle | 6.92 elements a cycle | `make test` (`lsu_sys`) |
 | load latency, idle unit, one register, 6-cycle memory | at most 26 cycles | 21 cycles | `make test` (`lsu_sys`) |
 | store latency, idle unit, after commit | at most 16 cycles | 13 cycles | `make test` (`lsu_sys`) |
 | slot lifetime of an aligned LMUL 8 load (acceptance to record taken, and to the tag accepted again) | none (architecture, Main path: 29 cycles, at most 33 for the target) | 28 and 29 cycles for the first load of the run, medians 31 and 32 over the run, where four slots queue for one line a cycle at issue | `make test` (`lsu_sys`) |
-| tests | every test passes | the five unit testbenches pass, the block testbench passes its 232 runs and 52 in each of the medium and small configurations, and the system testbench its 109 | `make test` |
+| tests | every test passes | the five unit testbenches pass, the block testbench passes its 232 runs and 54 in each of the medium and small configurations, and the system testbench its 109 | `make test` |
 | lint and elaboration | clean | clean | `make lint`, `make elab` |
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +986.7 ps, no failing path, 405,976 cells with 59,285 registers, 57,091 um2, with the speed goal (see known issues) | `make synth-lsu` |
 | line and branch coverage | 90% | lines 100.0% (462 of 462), branches 100.0% (695 of 695), 7 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
