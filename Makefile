@@ -159,7 +159,8 @@ MUTANT_TESTS ?= fault_unit miss_tracker page_walker stlb top lsu_agu lsu_load ls
   lsu_issue
 MUTANT_TABLE := dv/mutants/mutants.tsv
 MUTANT_OUT ?= $(BUILD_DIR)/mutants
-MUTANT_TIMEOUT ?= 300
+# a mutant that fires assertions without stopping its test can need most of this on a loaded machine
+MUTANT_TIMEOUT ?= 600
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_SEED ?= chaco-vtlb-1
 MUTANT_TOP_TEST ?= top
