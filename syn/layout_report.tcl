@@ -21,6 +21,16 @@ foreach net [[ord::get_db_block] getNets] {
 puts "layout unrouted nets $unrouted"
 report_design_area
 
+# insertion delay of the built tree, rising edge, earliest and latest sink
+foreach corner $::env(CORNERS) {
+  with_output_to_variable latency { report_clock_latency -clock clk -corner $corner -digits 1 }
+  set rise [lindex [split [string map {"fall -> fall" "\x01"} $latency] "\x01"] 0]
+  if {![regexp {\n\s*([-0-9.]+)\s+([-0-9.]+)\s+latency\n} $rise -> early late]} {
+    error "no clock latency at $corner"
+  }
+  puts "layout $corner clock insertion $early to $late ps"
+}
+
 foreach corner $::env(CORNERS) {
   foreach {check flag} {setup -max hold -min} {
     puts [format "layout %s %s worst slack %.1f ps" $corner $check [worst_slack $flag -corner $corner]]
