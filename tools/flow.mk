@@ -150,6 +150,8 @@ layout-report:
 	@grep -h "antenna violations\|net violations" $(PNR_LOGS)/5_2_route.log | tail -n 2
 	@test $$(grep -c "worst slack" $(PNR_DIR)/layout_summary.txt) -eq 4 \
 	  || { echo "layout-report: slack lines missing"; exit 1; }
+	@test $$(grep -c "clock insertion" $(PNR_DIR)/layout_summary.txt) -eq 2 \
+	  || { echo "layout-report: clock insertion lines missing"; exit 1; }
 	@grep -q "^layout unrouted nets 0$$" $(PNR_DIR)/layout_summary.txt \
 	  || { echo "layout-report: unrouted nets"; exit 1; }
 	@test ! -s $(PNR_REPORTS)/5_route_drc.rpt || { echo "layout-report: router DRC violations"; exit 1; }
