@@ -29,7 +29,8 @@ std::vector<Insn> resident_stream(Rng &rng, const std::vector<uint64_t> &pages, 
   return out;
 }
 
-double stream_rate(Harness &h, const std::vector<Insn> &stream, uint64_t *cycles_out = nullptr) {
+double stream_rate(Harness &h, const std::vector<Insn> &stream, uint64_t *cycles_out = nullptr,
+                   uint64_t *elements_out = nullptr) {
   const Insn *first = nullptr;
   uint64_t elements = 0;
   for (const Insn &in : stream) {
@@ -41,6 +42,7 @@ double stream_rate(Harness &h, const std::vector<Insn> &stream, uint64_t *cycles
   if (!first || !first->started) return 0;
   uint64_t cycles = h.last_result_cycle - first->first_cycle + 1;
   if (cycles_out) *cycles_out = cycles;
+  if (elements_out) *elements_out = elements;
   return double(elements) / double(cycles);
 }
 
@@ -64,11 +66,11 @@ bool throughput(uint64_t seed) {
   h.send(warm);
   h.drain();
 
-  uint64_t cycles = 0;
-  double rate = stream_rate(h, resident_stream(h.rng, pages, 10000, 64, 4), &cycles);
-  std::printf("target resident throughput: %.3f elements/cycle over 10048 elements in %llu cycles "
+  uint64_t cycles = 0, elements = 0;
+  double rate = stream_rate(h, resident_stream(h.rng, pages, 10000, 64, 4), &cycles, &elements);
+  std::printf("target resident throughput: %.3f elements/cycle over %llu elements in %llu cycles "
               "(required at least 7.8)\n",
-              rate, static_cast<unsigned long long>(cycles));
+              rate, static_cast<unsigned long long>(elements), static_cast<unsigned long long>(cycles));
   if (rate < 7.8) h.fail("resident throughput below 7.8 elements a cycle");
 
   double single = stream_rate(h, resident_stream(h.rng, pages, 4000, 8, 4));
