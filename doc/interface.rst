@@ -746,10 +746,13 @@ Only the current generation places entries in the vector TLB, the shared TLB
 and the walk cache. A non-current generation still translates its own
 elements. When both generations hold the same ASID with a different root PPN
 or mode, the non-current generation also matches no TLB or walk cache entry
-and always walks. As a result each generation only ever sees translations
-from its own page tables. When a non-current generation becomes inactive,
-every miss and walk it still has is abandoned (a walk in memory completes and
-is discarded).
+and always walks. The current generation matches every entry of its ASID,
+whichever root placed it. Software that reuses an ASID for other page tables
+must therefore fence that ASID (or all) after the context write, and once
+that fence is acknowledged each generation sees only translations from its
+own page tables. When a non-current generation becomes inactive, every miss
+and walk it still has is abandoned (a walk in memory completes and is
+discarded).
 
 Both generations reset to mode Bare, privilege M, ASID 0, root PPN 0, SUM 0
 and MXR 0, with generation 0 current.
@@ -837,7 +840,7 @@ Concurrent requests
        generations hold in the cycle after acceptance
    * - a context write in the same cycle as a first beat
      - the beat binds to the old generation
-   * - the same page in both generations
+   * - misses on one page in both generations
      - two separate misses and walks; each generation gets the translation
        from its own tables, and only the current one places entries
    * - a lost compare-and-swap race
@@ -932,11 +935,11 @@ TLBs and the fence control, and the miss tracker's merge and resolve
 pipeline cycle by cycle, were model-checked at the smallest sizes at which
 requests collide. The checks are that no translation is filled from a walk
 or lookup that a fence covers, that no TLB or walk cache entry survives a
-fence that covers it, that each generation only sees translations from its
-own page tables, that every waiting element is answered exactly once and
-eventually, that fences are acknowledged, that credits are conserved, and
-that D is set only for a store that is then performed. These rules were
-settled by that work:
+fence that covers it, that each generation sees only translations from its
+own page tables once an ASID reused for other page tables has been fenced,
+that every waiting element is answered exactly once and eventually, that
+fences are acknowledged, that credits are conserved, and that D is set only
+for a store that is then performed. These rules were settled by that work:
 
 #. A store to a page with W clear and D clear walked forever when only a
    translation with D set, or a fault, answered stores. The walk issued on
