@@ -274,11 +274,11 @@ one beat, and lane ``i`` of a group carries the element that arrived on lane
 when its lanes touch more than four distinct 4 KiB pages (each group then
 holds a run of the beat's lanes, in lane order). Groups are sent in the order
 their elements were accepted, across all instructions. Every active element
-is answered in exactly one lane of exactly one group. A group whose ``valid``
-bits are all clear may be sent (for example for an empty last beat), and
-carries no element. Every field of a lane without ``valid`` is zero, and a
-squashed lane carries only ``valid``, ``idx`` and ``squash``, with ``pa``,
-``psize``, ``straddle``, ``pa2`` and ``psize2`` zero.
+is answered in exactly one lane of exactly one group. A beat with no active
+lane is returned as one group whose ``valid`` bits are all clear. Every field
+of a lane without ``valid`` is zero, and a squashed lane carries only
+``valid``, ``idx`` and ``squash``, with ``pa``, ``psize``, ``straddle``,
+``pa2`` and ``psize2`` zero.
 
 .. list-table:: ``result_t``
    :header-rows: 1
