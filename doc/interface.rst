@@ -419,9 +419,9 @@ Context port
      - ``logic``
      - mstatus.MXR
 
-``ctx_ready_o`` is high only while the non-current generation has no active
-instruction (see Context generations). Mode ``SatpSv57``, Sv48 with the
-``sv48`` option off, any other mode value, and privilege 2 are protocol
+``ctx_ready_o`` is high exactly while the non-current generation has no
+active instruction (see Context generations). Mode ``SatpSv57``, Sv48 with
+the ``sv48`` option off, any other mode value, and privilege 2 are protocol
 violations and are caught by an assertion.
 
 Fence port
@@ -737,10 +737,9 @@ writes. A first beat accepted in the same cycle as a context write binds to
 the old generation.
 
 A generation is active while an instruction bound to it has had its first
-beat accepted and its fault record not yet transferred. ``ctx_ready_o`` is
-high only while the non-current generation is not active. A second context
+beat accepted and its fault record not yet transferred. A second context
 write while an older instruction still runs under the non-current generation
-therefore waits for that instruction's fault record.
+waits for that instruction's fault record (see Context port).
 
 Only the current generation places entries in the vector TLB, the shared TLB
 and the walk cache. A non-current generation still translates its own
