@@ -466,9 +466,10 @@ register in request order.
 
 Unless it is killed first, a masked instruction requests the mask once, a
 store requests every row of its source group once, and an indexed
-instruction requests every register of its index group once, in order. An
-indexed instruction may also request an index register again to form the
-tval of a fault. Requests of different instructions may interleave.
+instruction requests every register of its index group once, each group in
+increasing register order. An indexed instruction may also request an index
+register again to form the tval of a fault. Requests of different
+instructions may interleave.
 Every request taken must be answered, also for a killed instruction, whose
 data the block takes and drops. ``opreq_ready_i`` and ``opdata_valid_i`` may
 be low in any cycle. ``opdata_ready_o`` is high in every cycle from the second
