@@ -468,8 +468,9 @@ Unless it is killed first, a masked instruction requests the mask once, a
 store requests every row of its source group once, and an indexed
 instruction requests every register of its index group once, each group in
 increasing register order. An indexed instruction may also request an index
-register again to form the tval of a fault. Requests of different
-instructions may interleave.
+register again to form the tval of a fault, at any time once it has the
+fault, even before it has requested its whole index group. Requests of
+different instructions may interleave.
 Every request taken must be answered, also for a killed instruction, whose
 data the block takes and drops. ``opreq_ready_i`` and ``opdata_valid_i`` may
 be low in any cycle. ``opdata_ready_o`` is high in every cycle from the second
