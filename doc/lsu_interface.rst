@@ -720,7 +720,8 @@ only after the store's translation record has been transferred and every
 write of the store has been accepted at the memory port, because the last
 write is known only with the record, and it is low no later than the first
 cycle in which the store's completion record is offered. It is low for
-loads.
+loads. After a kill, the bit of a killed store may be high or low until tag
+t is given again.
 
 Hold rule. From the dispatch of a vector store with tag t, the core holds
 every younger scalar load and store until a cycle after the store's
