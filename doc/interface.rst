@@ -274,11 +274,11 @@ one beat, and lane ``i`` of a group carries the element that arrived on lane
 when its lanes touch more than four distinct 4 KiB pages (each group then
 holds a run of the beat's lanes, in lane order). Groups are sent in the order
 their elements were accepted, across all instructions. Every active element
-is answered in exactly one lane of exactly one group. A group whose ``valid``
-bits are all clear may be sent (for example for an empty last beat), and
-carries no element. Every field of a lane without ``valid`` is zero, and a
-squashed lane carries only ``valid``, ``idx`` and ``squash``, with ``pa``,
-``psize``, ``straddle``, ``pa2`` and ``psize2`` zero.
+is answered in exactly one lane of exactly one group. A beat with no active
+lane is returned as one group whose ``valid`` bits are all clear. Every field
+of a lane without ``valid`` is zero, and a squashed lane carries only
+``valid``, ``idx`` and ``squash``, with ``pa``, ``psize``, ``straddle``,
+``pa2`` and ``psize2`` zero.
 
 .. list-table:: ``result_t``
    :header-rows: 1
@@ -419,9 +419,9 @@ Context port
      - ``logic``
      - mstatus.MXR
 
-``ctx_ready_o`` is high only while the non-current generation has no active
-instruction (see Context generations). Mode ``SatpSv57``, Sv48 with the
-``sv48`` option off, any other mode value, and privilege 2 are protocol
+``ctx_ready_o`` is high exactly while the non-current generation has no
+active instruction (see Context generations). Mode ``SatpSv57``, Sv48 with
+the ``sv48`` option off, any other mode value, and privilege 2 are protocol
 violations and are caught by an assertion.
 
 Fence port
@@ -737,19 +737,21 @@ writes. A first beat accepted in the same cycle as a context write binds to
 the old generation.
 
 A generation is active while an instruction bound to it has had its first
-beat accepted and its fault record not yet transferred. ``ctx_ready_o`` is
-high only while the non-current generation is not active. A second context
+beat accepted and its fault record not yet transferred. A second context
 write while an older instruction still runs under the non-current generation
-therefore waits for that instruction's fault record.
+waits for that instruction's fault record (see Context port).
 
 Only the current generation places entries in the vector TLB, the shared TLB
 and the walk cache. A non-current generation still translates its own
 elements. When both generations hold the same ASID with a different root PPN
 or mode, the non-current generation also matches no TLB or walk cache entry
-and always walks. As a result each generation only ever sees translations
-from its own page tables. When a non-current generation becomes inactive,
-every miss and walk it still has is abandoned (a walk in memory completes and
-is discarded).
+and always walks. The current generation matches every entry of its ASID,
+whichever root placed it. Software that reuses an ASID for other page tables
+must therefore fence that ASID (or all) after the context write, and once
+that fence is acknowledged each generation sees only translations from its
+own page tables. When a non-current generation becomes inactive, every miss
+and walk it still has is abandoned (a walk in memory completes and is
+discarded).
 
 Both generations reset to mode Bare, privilege M, ASID 0, root PPN 0, SUM 0
 and MXR 0, with generation 0 current.
@@ -837,7 +839,7 @@ Concurrent requests
        generations hold in the cycle after acceptance
    * - a context write in the same cycle as a first beat
      - the beat binds to the old generation
-   * - the same page in both generations
+   * - misses on one page in both generations
      - two separate misses and walks; each generation gets the translation
        from its own tables, and only the current one places entries
    * - a lost compare-and-swap race
@@ -932,11 +934,11 @@ TLBs and the fence control, and the miss tracker's merge and resolve
 pipeline cycle by cycle, were model-checked at the smallest sizes at which
 requests collide. The checks are that no translation is filled from a walk
 or lookup that a fence covers, that no TLB or walk cache entry survives a
-fence that covers it, that each generation only sees translations from its
-own page tables, that every waiting element is answered exactly once and
-eventually, that fences are acknowledged, that credits are conserved, and
-that D is set only for a store that is then performed. These rules were
-settled by that work:
+fence that covers it, that each generation sees only translations from its
+own page tables once an ASID reused for other page tables has been fenced,
+that every waiting element is answered exactly once and eventually, that
+fences are acknowledged, that credits are conserved, and that D is set only
+for a store that is then performed. These rules were settled by that work:
 
 #. A store to a page with W clear and D clear walked forever when only a
    translation with D set, or a fault, answered stores. The walk issued on

@@ -466,9 +466,11 @@ register in request order.
 
 Unless it is killed first, a masked instruction requests the mask once, a
 store requests every row of its source group once, and an indexed
-instruction requests every register of its index group once, in order. An
-indexed instruction may also request an index register again to form the
-tval of a fault. Requests of different instructions may interleave.
+instruction requests every register of its index group once, each group in
+increasing register order. An indexed instruction may also request an index
+register again to form the tval of a fault, at any time once it has the
+fault, even before it has requested its whole index group. Requests of
+different instructions may interleave.
 Every request taken must be answered, also for a killed instruction, whose
 data the block takes and drops. ``opreq_ready_i`` and ``opdata_valid_i`` may
 be low in any cycle. ``opdata_ready_o`` is high in every cycle from the second
@@ -718,7 +720,8 @@ only after the store's translation record has been transferred and every
 write of the store has been accepted at the memory port, because the last
 write is known only with the record, and it is low no later than the first
 cycle in which the store's completion record is offered. It is low for
-loads.
+loads. After a kill, the bit of a killed store may be high or low until tag
+t is given again.
 
 Hold rule. From the dispatch of a vector store with tag t, the core holds
 every younger scalar load and store until a cycle after the store's
