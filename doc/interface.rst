@@ -909,7 +909,7 @@ Distinct pages are counted by 4 KiB page number, so a beat touching more than
 four 4 KiB pages of one superpage takes two cycles, and an instruction of
 fewer than 32 elements cannot reach the resident figure because four tags
 are in flight at most. The resident target is measured with 4 KiB pages and
-instructions of 64 or more elements.
+156 instructions of 64 elements followed by one of 16.
 
 Software view
 -------------

@@ -119,7 +119,7 @@ beside it. The targets are those of the requirements.
 
 | figure | requirement | measured | target |
 | --- | --- | --- | --- |
-| resident throughput, 4 KiB pages, instructions of 64 or more elements | at least 7.8 elements a cycle over 10,000 | 7.962 (10,000 elements in 1,256 cycles) | `make test` |
+| resident throughput, 4 KiB pages, 156 instructions of 64 elements and one of 16 | at least 7.8 elements a cycle over 10,000 | 7.962 (10,000 elements in 1,256 cycles) | `make test` |
 | miss overlap, 64 distinct pages, 40-cycle memory | within 400 cycles | 372 cycles | `make test` |
 | fence bound, eight walks outstanding, responses withheld | within 300 cycles | 260 cycles (ASID form), 4 to 5 cycles (other forms) | `make test` |
 | address-space switch | at most 4 cycles of lost issue | 0 cycles | `make test` |
