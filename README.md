@@ -144,6 +144,9 @@ The synthesis slacks take ideal clocks and estimate wires from fan-out. The
 layout figures come from the finished layout with the WC and BC corners of
 `syn/config.mk`, the extracted parasitics and the port delays of
 `syn/cvt_top.sdc` (600 ps maximum and 60 ps or 100 ps minimum at every port).
+The port delays count from the clock as it arrives at the element front end's
+stage valid register at each corner, because the neighbouring blocks hang off
+the same tree, and every port check carries the clock's 50 ps uncertainty.
 The port delays are the project's own budget, because the requirements give
 none.
 
