@@ -452,10 +452,13 @@ module cvt_lsu_operand
       end
     end
 
-    // A retired slot stays busy while index registers are left to fetch, because the
-    // address generator drains every one of them before it takes the next instruction.
+    // A slot that is not killed stays busy while an operand of it is left to request, also
+    // after its record is taken. Every pointer leaves a slot when it is freed, so a store
+    // that retires with data rows unrequested, or an indexed slot whose registers the
+    // address generator still drains, would otherwise lose them.
     for (int s = 0; s < LsuSlots; s++) begin
-      if (slot_i[s].valid && !slot_i[s].killed && remain[OpIndex][s]) begin
+      if (slot_i[s].valid && !slot_i[s].killed &&
+          (remain[OpMask][s] || remain[OpIndex][s] || remain[OpData][s])) begin
         op_busy_o[s] = 1'b1;
       end
     end
@@ -494,6 +497,12 @@ module cvt_lsu_operand
   // every store data row written once per instruction
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sd_wr_valid_o |-> !sd_rows_q[sd_wr_slot_o][sd_wr_row_o]);
+
+  // nothing left to request when a slot that is not killed is freed
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      free_valid_i && !slot_i[free_slot_i].killed |->
+      !remain[OpMask][free_slot_i] && !remain[OpIndex][free_slot_i] &&
+      !remain[OpData][free_slot_i]);
 
   // the tval handshake and the request port agree
   assert property (@(posedge clk_i) disable iff (!rst_ni)
