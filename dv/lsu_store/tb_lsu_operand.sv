@@ -81,8 +81,11 @@ module tb_lsu_operand;
   tag_t free_ptr = '0;
   int   in_flight = 0;
   int   index_popped        [LsuSlots];
-  bit   retire_early        [LsuSlots];
-  int   early_frees = 0;
+  int   retire_rows         [LsuSlots];
+  rows_t rows_requested     [LsuSlots];
+  bit   mask_requested      [LsuSlots];
+  bit   retired_open        [LsuSlots];
+  int   open_retires = 0;
   int   errors = 0;
   int   reset_cycle = 0;
   int   cycle = 0;
@@ -141,6 +144,20 @@ module tb_lsu_operand;
         p.vreg = opreq.vreg;
         p.due = cycle + Latency;
         pending_q.push_back(p);
+        if (opreq.kind == OpData) begin
+          if (rows_requested[opreq.tag][opreq.vreg]) begin
+            $error("store data row %0d of slot %0d requested twice", opreq.vreg, opreq.tag);
+            errors++;
+          end
+          rows_requested[opreq.tag][opreq.vreg] = 1'b1;
+        end
+        if (opreq.kind == OpMask) begin
+          if (mask_requested[opreq.tag]) begin
+            $error("mask of slot %0d requested twice", opreq.tag);
+            errors++;
+          end
+          mask_requested[opreq.tag] = 1'b1;
+        end
       end
       held_q <= opreq_valid && !opreq_ready;
       held_req_q <= opreq;
@@ -329,7 +346,23 @@ module tb_lsu_operand;
     return 1'b1;
   endfunction
 
-  task automatic allocate(lsu_instr_t in);
+  // a store or masked instruction with a mask or row not yet requested
+  function automatic logic unrequested(tag_t s);
+    int regs;
+    regs = (int'(instr[s].nf) + 1) << instr[s].emul;
+    if (instr[s].masked && !mask_requested[s]) begin
+      return 1'b1;
+    end
+    return instr[s].store && rows_requested[s] != rows_t'((1 << regs) - 1);
+  endfunction
+
+  // The record of a slot is taken once retire_rows of its store data rows are requested, as
+  // after a fault or with no active field. A negative count waits for every operand.
+  function automatic logic retired(tag_t s);
+    return retire_rows[s] >= 0 && $countones(rows_requested[s]) >= retire_rows[s];
+  endfunction
+
+  task automatic allocate(lsu_instr_t in, int retire = -1);
     while (in_flight == LsuSlots) begin
       @(negedge clk);
     end
@@ -338,6 +371,10 @@ module tb_lsu_operand;
     slot[alloc_ptr].valid = 1'b1;
     serial[alloc_ptr] = next_serial;
     index_popped[alloc_ptr] = 0;
+    retire_rows[alloc_ptr] = retire;
+    rows_requested[alloc_ptr] = '0;
+    mask_requested[alloc_ptr] = 1'b0;
+    retired_open[alloc_ptr] = 1'b0;
     next_serial++;
     alloc_valid = 1'b1;
     alloc_slot  = alloc_ptr;
@@ -348,16 +385,24 @@ module tb_lsu_operand;
   endtask
 
   always @(negedge clk) begin
+    for (int s = 0; s < LsuSlots; s++) begin
+      if (rst_n && slot[s].valid && !slot[s].killed && retired(s) && unrequested(s) &&
+          !retired_open[s]) begin
+        retired_open[s] = 1'b1;
+        open_retires++;
+      end
+    end
     if (rst_n && free_valid) begin
       slot[free_slot] = '0;
-      retire_early[free_slot] = 1'b0;
+      retire_rows[free_slot] = -1;
       free_ptr++;
       in_flight--;
       free_valid = 1'b0;
     end else if (rst_n && in_flight != 0 && slot[free_ptr].valid && (finished(
             free_ptr
-        ) || retire_early[free_ptr]) && !op_busy[free_ptr] &&
-            !(alloc_valid && alloc_slot == free_ptr) && !tval_pending(
+        ) || retired(
+            free_ptr
+        )) && !op_busy[free_ptr] && !(alloc_valid && alloc_slot == free_ptr) && !tval_pending(
             free_ptr
         )) begin
       for (int n = 0; n < pending_q.size(); n++) begin
@@ -366,7 +411,11 @@ module tb_lsu_operand;
           errors++;
         end
       end
-      early_frees += int'(!finished(free_ptr));
+      if (!finished(free_ptr)) begin
+        $error("slot %0d freed with operands left: mask requested %0d, rows requested %b",
+               free_ptr, mask_requested[free_ptr], rows_requested[free_ptr]);
+        errors++;
+      end
       free_valid = 1'b1;
       free_slot  = free_ptr;
     end
@@ -512,19 +561,54 @@ module tb_lsu_operand;
     end
     drain("kill");
 
-    // Masked stores whose record is taken early, as on a fault, while later store data rows
-    // are not yet requested. The queue frees such a slot once op_busy is low, and it is
-    // allocated again at once.
+    // Masked stores whose record is taken at allocation, as on a fault, while their mask and
+    // store data rows are not yet requested. The queue frees a retired slot once op_busy is
+    // low, so op_busy must stay high until every row is requested and answered.
     ready_percent = 25;
     tval_percent  = 0;
+    open_retires  = 0;
     for (int n = 0; n < 60; n++) begin
-      retire_early[alloc_ptr] = n % 3 != 2;
-      allocate(make(FormUnit, 1'b1, 1'b1, 1, 3, 0));
+      allocate(make(FormUnit, 1'b1, 1'b1, 1, 3, 0), (n % 3 != 2) ? 0 : -1);
     end
     drain("early retire");
-    $display("%0d slots freed before their last store data row was requested", early_frees);
-    if (early_frees == 0) begin
-      $error("no slot was freed with store data rows still to request");
+    $display("early retire: %0d slots retired with operands still to request", open_retires);
+    if (open_retires == 0) begin
+      $error("early retire: no slot retired with operands still to request");
+      errors++;
+    end
+
+    // A masked load retired at allocation into an empty queue, with the port refusing every
+    // request. op_busy comes from registered state, so in the cycle after the allocation
+    // pulse, while the mask request is first offered, only the mask still to request keeps
+    // the slot from being freed.
+    ready_percent = 0;
+    allocate(make(FormUnit, 1'b0, 1'b1, 1, 0, 0), 0);
+    if (!op_busy[tag_t'(alloc_ptr - tag_t'(1))]) begin
+      $error("mask retire: slot %0d not busy with its mask still to request",
+             tag_t'(alloc_ptr - tag_t'(1)));
+      errors++;
+    end
+    ready_percent = 15;
+    drain("mask retire");
+
+    // Masked segment stores of NF 4 to 8 at EMUL 1, retired once two rows are requested, as a
+    // store with no active field whose empty last beat and record go ahead of its data. The
+    // masks of the masked loads between them and of the next store take request slots
+    // between the rows.
+    ready_percent = 15;
+    open_retires  = 0;
+    for (int n = 0; n < 60; n++) begin
+      if (n % 4 == 3) begin
+        allocate(make(FormUnit, 1'b0, 1'b1, 1, 0, 0), 0);
+      end else begin
+        allocate(make(FormUnit, 1'b1, 1'b1, 4 + n % 5, 0, 0), 2);
+      end
+    end
+    drain("segment store retire");
+    $display("segment store retire: %0d slots retired with operands still to request",
+             open_retires);
+    if (open_retires == 0) begin
+      $error("segment store retire: no slot retired with operands still to request");
       errors++;
     end
 
