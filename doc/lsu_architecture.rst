@@ -575,12 +575,14 @@ prefetch, and its register comes back on ``tval_rsp_*`` in request order.
 Data of a killed slot is dropped on arrival, and its FIFO entries are
 removed. ``op_busy_o[s]`` is high while an operand request of slot s is
 offered or its data is outstanding, or one of its index registers is in the
-FIFO, and while slot s is valid, not killed and has index registers left to
-fetch. The last term keeps a retired indexed slot from being freed before
-the address generator has drained every register of its index group. Each
-kind's pointer leaves a slot in the cycle the slot is freed, so a store that
-retires early (on a fault) and is freed with store data rows still
-unrequested gets no further request.
+FIFO, and while slot s is valid, not killed and still has its mask, an index
+register or a store data row to request. Each kind's pointer leaves a slot in
+the cycle the slot is freed, so the last term holds a retired slot until
+every operand it must request has been answered. A store that retires early
+(on a fault, or with no active field) keeps its tag until its last data row
+has arrived, and an indexed slot keeps it until the address generator has
+taken every register of its index group. A killed slot requests nothing
+more and is freed once its outstanding data has arrived.
 
 Instruction queue
 -----------------
@@ -688,7 +690,8 @@ Interfaces between units
      - refetched index register, in request order
    * - ``op_busy_o[s]``
      - an operand request of slot s is offered or its data is outstanding,
-       or live slot s has index registers left to fetch
+       or slot s, not killed, has its mask, an index register or a store
+       data row left to request
 
 .. list-table:: Address generator outputs
    :header-rows: 1
