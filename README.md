@@ -126,12 +126,12 @@ beside it. The targets are those of the requirements.
 | single-beat instructions | none | 3.980 elements a cycle | `make test` |
 | 2 MiB page, eight 4 KiB frames a beat | none | 3.976 elements a cycle | `make test` |
 | tests | every test passes | 4 unit testbenches and 129 top-level runs on six builds | `make test` |
-| synthesis, slow corner, 3.0 ns | no negative slack | worst slack +27.9 ps, no failing path, 199,338 cells with 35,202 registers, 4 `fakeram_256x128` and 16 `fakeregfile_64x64` macros | `make synth` |
-| five worst synthesis paths | none | all in the element front end, from `elem_i` to the next-page register `e0_next_q` (+27.9, +30.1, +31.5, +33.9, +35.3 ps) | `make synth` |
-| layout of the full-size design | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, 0 router DRC and 0 antenna violations, 42,136 um2 at 50% utilization | `make pnr` (`layout-report`) |
-| setup and hold slack after layout | no negative slack | slow corner (WC): setup +714.7 ps, hold +65.9 ps; fast corner (BC): setup +1,430.3 ps, hold +5.6 ps | `make pnr` (`layout-report`) |
+| synthesis, slow corner, 3.0 ns | no negative slack | worst slack +39.4 ps, no failing path, 199,269 cells with 35,202 registers, 4 `fakeram_256x128` and 16 `fakeregfile_64x64` macros | `make synth` |
+| five worst synthesis paths | none | all in the element front end, from `elem_i` to the next-page register `e0_next_q` (+39.4, +43.1, +50.2, +51.2, +57.1 ps) | `make synth` |
+| layout of the full-size design | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, 0 router DRC and 0 antenna violations, 41,829 um2 at 50% utilization; clock tree insertion delay 257.3 to 389.7 ps at WC and 160.0 to 240.3 ps at BC | `make pnr` (`layout-report`) |
+| setup and hold slack after layout | no negative slack | slow corner (WC): setup +671.0 ps, hold +40.2 ps; fast corner (BC): setup +1,330.6 ps, hold +7.3 ps | `make pnr` (`layout-report`) |
 | equivalence to the RTL, macros compared at their pins | routed netlist equal to its RTL | the synthesized and the routed netlist each proved equivalent, 4,179 compare points with no difference and the 20 macros compared at their pins | `make pnr` (`equiv-synth`, `equiv-route`) |
-| top-level tests on the netlists | one top-level test on the synthesized netlist | 36 directed tests on seed 1 and `random` on seeds 0 to 3 pass on the synthesized and on the routed netlist, with the four targets measured as above | `make pnr` (`netsim-synth`, `netsim-route`) |
+| top-level tests on the netlists | one top-level test on the synthesized netlist | 38 directed tests on seed 1 and `random` on seeds 0 to 3 pass on the synthesized and on the routed netlist, with the four targets measured as above | `make pnr` (`netsim-synth`, `netsim-route`) |
 | reset from unknown values | every control output known after reset | every valid and ready output and the fence acknowledge low in reset and known through 60 cycles of traffic after it, on the synthesized and on the routed netlist | `make pnr` (`xreset-synth`, `xreset-route`) |
 | line and branch coverage | 90% | lines 100.0% (353 of 353), branches 100.0% (448 of 448), 6 exclusions with reasons, 70 of 70 cover points | `make coverage` |
 | formal proofs | at small sizes, a bounded proof states its depth | all five proved unbounded: context control (k-induction), page walker (PDR), miss tracker (k-induction), fault unit (k-induction, depth 8), and the fence invariant over the miss tracker, page walker and both TLBs (k-induction, depth 4); both cover runs reach every cover point | `make formal` |
@@ -171,8 +171,8 @@ timing analysis alone. No power analysis was made.
   for eight frames of a 2 MiB page), and single-beat instructions are held to
   3.980 elements a cycle by four tags. A fault record is offered in the cycle
   after its last result group.
-- The hold slack at the fast corner is +5.6 ps after layout, and the tightest
-  synthesis path (element port to the next-page register) has 27.9 ps to
+- The hold slack at the fast corner is +7.3 ps after layout, and the tightest
+  synthesis path (element port to the next-page register) has 39.4 ps to
   spare against the project's input delay budget. Both are positive but thin.
 - The equivalence check proves a correct netlist in minutes, but a netlist
   with a planted fault ended undecided at its time budget rather than with a
