@@ -47,7 +47,13 @@ module cvt_lsu_load
 
     output logic       ld_fault_valid_o,
     output lsu_fault_t ld_fault_o,
-    output tag_mask_t  ld_idle_o
+    output tag_mask_t  ld_idle_o,
+
+    output logic                     rsp_err_valid_o,
+    output tag_t                     rsp_err_slot_o,
+    output elem_idx_t                rsp_err_k_o,
+    output tag_mask_t                err_limit_valid_o,
+    output elem_idx_t [LsuSlots-1:0] err_limit_k_o
 );
 
   localparam int unsigned LoadIds = Cfg.load_ids;
@@ -560,10 +566,16 @@ module cvt_lsu_load
     end
   end
 
-  // lowest response error of each slot, for the register write cut
+  // response error taken this cycle, looked up apart from the head
+  assign rsp_err_valid_o = rsp_accept && mem_rsp_i.err;
+  assign rsp_err_slot_o  = lid_tab_q[mem_rsp_i.lid].slot;
+  assign rsp_err_k_o     = lid_tab_q[mem_rsp_i.lid].first_k;
+
+  // lowest response error of each slot, from the cycle after its response is taken
   //
-  // The queue learns the error a cycle after the count of its rows falls, which is when
-  // a register write may first read them, so the load path keeps its own copy.
+  // Issue cuts its requests with it, because the queue learns the error two or more
+  // cycles later. The register write cut needs it too, because the count of the rows can
+  // fall a cycle before the queue learns the error.
   tag_mask_t                err_valid_q;
   elem_idx_t [LsuSlots-1:0] err_k_q;
 
@@ -575,14 +587,17 @@ module cvt_lsu_load
       for (int s = 0; s < LsuSlots; s++) begin
         if (alloc_valid_i && alloc_slot_i == tag_t'(s)) begin
           err_valid_q[s] <= 1'b0;
-        end else if (rsp_pop && head.err && head_entry.slot == tag_t'(s) &&
-                     (!err_valid_q[s] || head_entry.first_k < err_k_q[s])) begin
+        end else if (rsp_err_valid_o && rsp_err_slot_o == tag_t'(s) &&
+                     (!err_valid_q[s] || rsp_err_k_o < err_k_q[s])) begin
           err_valid_q[s] <= 1'b1;
-          err_k_q[s]     <= head_entry.first_k;
+          err_k_q[s]     <= rsp_err_k_o;
         end
       end
     end
   end
+
+  assign err_limit_valid_o = err_valid_q;
+  assign err_limit_k_o     = err_k_q;
 
   // register writes
   tag_mask_t rf_busy;
