@@ -31,6 +31,9 @@ module cvt_lsu_issue
 
     input tag_mask_t ord_clear_i,
 
+    input tag_mask_t                err_limit_valid_i,
+    input elem_idx_t [LsuSlots-1:0] err_limit_k_i,
+
     output logic     req_valid_o,
     output lsu_req_t req_o,
     input  logic     req_ready_i,
@@ -46,6 +49,9 @@ module cvt_lsu_issue
     output fault_t     rec_o,
     output logic       iss_fault_valid_o,
     output lsu_fault_t iss_fault_o,
+    output logic       deny_valid_o,
+    output tag_t       deny_slot_o,
+    output elem_idx_t  deny_k_o,
 
     output tag_mask_t                iss_limit_valid_o,
     output evl_t      [LsuSlots-1:0] iss_limit_k_o
@@ -383,16 +389,20 @@ module cvt_lsu_issue
   assign i2_deny  = i2_fresh_q ? pmp_deny_i : i2_deny_q;
 
   // Each fault source is compared on its own rather than through the minimum, which
-  // keeps the chain of compares off the path into the builder and the group.
+  // keeps the chain of compares off the path into the builder and the group. A response
+  // error is compared from the load path's register, because the queue's fault shows it
+  // two or more cycles after the response.
   always_comb begin
     tag_t slot;
     slot = i2_data_q.req.slot;
     i2_first_past = (slot_i[slot].fault && i2_data_q.req.first_k >= slot_i[slot].fault_k)
         || (squash_q[slot] && i2_data_q.req.first_k >= squash_k_q[slot])
-        || (denied_q[slot] && i2_data_q.req.first_k >= denied_k_q[slot]);
+        || (denied_q[slot] && i2_data_q.req.first_k >= denied_k_q[slot])
+        || (err_limit_valid_i[slot] && i2_data_q.req.first_k >= err_limit_k_i[slot]);
     i2_above = (slot_i[slot].fault && i2_data_q.k_last >= slot_i[slot].fault_k)
         || (squash_q[slot] && i2_data_q.k_last >= squash_k_q[slot])
-        || (denied_q[slot] && i2_data_q.k_last >= denied_k_q[slot]);
+        || (denied_q[slot] && i2_data_q.k_last >= denied_k_q[slot])
+        || (err_limit_valid_i[slot] && i2_data_q.k_last >= err_limit_k_i[slot]);
   end
 
   // A load offered at the memory port stays offered until it is taken, whatever the kills
@@ -771,6 +781,9 @@ module cvt_lsu_issue
   assign rec_o             = rec_q;
   assign iss_fault_valid_o = iss_fault_valid_q;
   assign iss_fault_o       = iss_fault_q;
+  assign deny_valid_o      = i2_fault;
+  assign deny_slot_o       = i2_data_q.req.slot;
+  assign deny_k_o          = i2_data_q.req.first_k;
   assign iss_limit_valid_o = limit_valid_q;
   assign iss_limit_k_o     = limit_q;
 
@@ -810,6 +823,10 @@ module cvt_lsu_issue
   a_req_below_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    i2_ok && !i2_held_q |-> evl_t'(i2_data_q.k_last) < i2_limit);
+  a_req_below_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   i2_ok && !i2_held_q && err_limit_valid_i[i2_data_q.req.slot] |->
+                   i2_data_q.k_last < err_limit_k_i[i2_data_q.req.slot]);
   a_req_has_bytes :
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> req_o.be != '0);
   a_lid_unique :

@@ -198,6 +198,9 @@ module cvt_lsu_issue_group
                                       || head_q.lane[0].squash);
   assign elem_valid_o = head_valid_q && !elem_dead_o;
 
+  // A field that crosses into the next line is never coalesced behind other fields, so a
+  // request never holds the first part of such a field beside parts that may overlap it.
+  // The store path can then cut that part by its line offset when the second part faults.
   always_comb begin
     chain_run = elem_valid_o;
     chain[0]  = chain_run;
@@ -205,6 +208,7 @@ module cvt_lsu_issue_group
       chain_run = chain_run && (count_t'(m) < head_q.count) && (count_t'(m) < limit_parts)
                 && (evl_t'(head_q.lane[m].k) < limit_i) && !head_q.lane[m].squash
                 && (head_coalesce || head_q.lane[m].seg == head_q.lane[m-1].seg)
+                && !(head_coalesce && head_q.lane[m].split)
                 && ((m == 1 && head_q.half) ? head_q.link2[0] : head_q.link1[m-1]);
       chain[m] = chain_run;
     end
