@@ -13,6 +13,13 @@ module cvt_lsu_store
     input instr_t    [LsuSlots-1:0] slot_instr_i,
     input rows_t     [LsuSlots-1:0] sd_rows_i,
 
+    input logic      rsp_err_valid_i,
+    input tag_t      rsp_err_slot_i,
+    input elem_idx_t rsp_err_k_i,
+    input logic      deny_valid_i,
+    input tag_t      deny_slot_i,
+    input elem_idx_t deny_k_i,
+
     input  logic     req_valid_i,
     input  lsu_req_t req_i,
     output logic     req_ready_o,
@@ -61,6 +68,20 @@ module cvt_lsu_store
     logic [2:0]          field;
   } place_t;
 
+  // first and last field of a request, and the line offset where the last one starts
+  typedef struct packed {
+    elem_idx_t           first_k;
+    elem_idx_t           last_k;
+    logic [LineOffW-1:0] last_off;
+  } span_t;
+
+  // a fault found in this cycle
+  typedef struct packed {
+    logic      valid;
+    tag_t      slot;
+    elem_idx_t k;
+  } fault_now_t;
+
   typedef struct packed {
     tag_t       slot;
     logic       store;
@@ -68,6 +89,7 @@ module cvt_lsu_store
     line_be_t   be;
     line_data_t data;
     lid_t       lid;
+    span_t      span;
   } out_entry_t;
 
   // segment step and field number of the field t places after field zero
@@ -110,6 +132,8 @@ module cvt_lsu_store
   logic       [          1:0] s1_emul_q;
   logic       [          2:0] s1_nf_q;
   logic                       s1_killed;
+  span_t                      s1_span_q;
+  logic                       s1_cut_q;
   logic                       s1_rows_ok;
   logic                       s1_credit;
   logic                       s1_issue;
@@ -120,6 +144,7 @@ module cvt_lsu_store
 
   // pack stage control, registered at the pass
   logic                       s2_valid_q;
+  logic                       s2_cut_q;
   logic                       s2_first_q;
   logic                       s2_last_q;
   logic                       s2_line_q;
@@ -128,6 +153,7 @@ module cvt_lsu_store
   line_t                      s2_addr_q;
   line_be_t                   s2_be_q;
   lid_t                       s2_lid_q;
+  span_t                      s2_span_q;
   word_idx_t  [ MaxParts-1:0] s2_word_q;
   byte_idx_t  [ MaxParts-1:0] s2_rot_q;
   line_be_t   [ MaxParts-1:0] s2_sel_q;
@@ -148,6 +174,7 @@ module cvt_lsu_store
   out_entry_t [ OutDepth-1:0] out_q;
   logic       [ OutDepth-1:0] out_valid_q;
   logic       [ OutDepth-1:0] out_open_q;
+  logic       [ OutDepth-1:0] out_cut_q;
   logic                       out_offered_q;
   logic       [OutCountW-1:0] out_count;
   logic                       out_pop;
@@ -157,12 +184,96 @@ module cvt_lsu_store
   logic                       bypass_take;
   logic                       path_empty;
   logic                       direct;
-  logic                       head_killed;
+  logic                       head_dead;
   line_data_t                 packed_data;
 
   // element width and counts are taken with the request, off the slot's input path
   assign req_instr = lsu_instr_t'(slot_instr_i[req_i.slot]);
   assign s1_killed = slot_i[s1_req_q.slot].killed;
+
+  // faults against the requests held here
+  //
+  // A response error or a PMP deny found after a request left issue must keep it from being
+  // offered with a byte at or above the fault. Each stage and queue entry compares the fault
+  // with its own first and last field in the cycle the fault is found and registers the
+  // result, so the memory request valid sees no compare. A fault at or below the first
+  // field sets the cut bit, and the request is dropped. Only a deny of a field's second
+  // part can lie above the first field, and then it reaches the last field alone, whose
+  // bytes are cleared from their line offset up.
+  fault_now_t                err_now;
+  fault_now_t                deny_now;
+  span_t                     take_span;
+  logic                      take_cut;
+  logic                      s1_cut;
+  logic                      s1_trim;
+  logic                      s2_cut;
+  logic                      s2_trim;
+  logic                      head_offered;
+  logic       [OutDepth-1:0] out_cut;
+  logic       [OutDepth-1:0] out_trim;
+
+  assign err_now  = '{valid: rsp_err_valid_i, slot: rsp_err_slot_i, k: rsp_err_k_i};
+  assign deny_now = '{valid: deny_valid_i, slot: deny_slot_i, k: deny_k_i};
+
+  // the fault lies at or below field k of a request of the slot
+  function automatic logic reaches(fault_now_t fault, tag_t slot, elem_idx_t k);
+    return fault.valid && fault.slot == slot && k >= fault.k;
+  endfunction
+
+  // bytes below a line offset
+  function automatic line_be_t below(logic [LineOffW-1:0] off);
+    line_be_t keep;
+    for (int j = 0; j < LineBytes; j++) begin
+      keep[j] = j < int'(off);
+    end
+    return keep;
+  endfunction
+
+  always_comb begin
+    logic     [LineOffW-1:0] last;
+    grp_off_t                at;
+    logic     [         2:0] into;
+    last = last_enabled(req_i.be);
+    at = req_i.grp_off + grp_off_t'(last);
+    into = 3'(at) & ((3'd1 << req_instr.eew) - 3'd1);
+    take_span.first_k = req_i.first_k;
+    take_span.last_k = elem_idx_t'(at >>> req_instr.eew);
+    take_span.last_off = (last >= LineOffW'(into)) ? last - LineOffW'(into) : '0;
+    if (req_i.kind == ReqElem) begin
+      for (int p = 0; p < MaxParts; p++) begin
+        if (req_i.part[p].valid) begin
+          take_span.last_k   = req_i.part[p].k;
+          take_span.last_off = req_i.part[p].off;
+        end
+      end
+    end
+  end
+
+  // a deny faults the request in the second issue stage, so it never meets a take
+  assign take_cut = reaches(err_now, req_i.slot, req_i.first_k);
+  assign s1_cut = reaches(
+      err_now, s1_req_q.slot, s1_span_q.first_k
+  ) || reaches(
+      deny_now, s1_req_q.slot, s1_span_q.first_k
+  );
+  assign s1_trim = reaches(deny_now, s1_req_q.slot, s1_span_q.last_k) && !s1_cut;
+  assign s2_cut = reaches(
+      err_now, s2_slot_q, s2_span_q.first_k
+  ) || reaches(
+      deny_now, s2_slot_q, s2_span_q.first_k
+  );
+  assign s2_trim = reaches(deny_now, s2_slot_q, s2_span_q.last_k) && !s2_cut && !bypass;
+
+  // an offered request stays as it is
+  assign head_offered = out_valid_q[0] && (out_offered_q || !head_dead);
+  always_comb begin
+    for (int e = 0; e < OutDepth; e++) begin
+      out_cut[e] = reaches(err_now, out_q[e].slot, out_q[e].span.first_k) ||
+          reaches(deny_now, out_q[e].slot, out_q[e].span.first_k);
+      out_trim[e] = reaches(deny_now, out_q[e].slot, out_q[e].span.last_k) && !out_cut[e] &&
+          !(e == 0 && head_offered);
+    end
+  end
 
   // highest enabled byte, for the end of a segment line
   function automatic logic [LineOffW-1:0] last_enabled(line_be_t be);
@@ -290,9 +401,20 @@ module cvt_lsu_store
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_cut_q <= 1'b0;
+    end else if (req_take) begin
+      s1_cut_q <= take_cut;
+    end else if (s1_cut) begin
+      s1_cut_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (req_take) begin
       s1_req_q <= req_i;
+      s1_span_q <= take_span;
       s1_eew_q <= req_instr.eew;
       s1_emul_q <= req_instr.emul;
       s1_nf_q <= req_instr.nf;
@@ -301,11 +423,16 @@ module cvt_lsu_store
       s1_field_q <= req_i.part[0].field;
       s1_pos_q <= pos_t'(req_i.part[0].off) - pos_t'(req_i.part[0].skip);
       s1_last_byte_q <= last_enabled(req_i.be);
-    end else if (s1_issue) begin
-      s1_first_q <= 1'b0;
-      s1_pos_q   <= s1_next_pos;
-      s1_seg_q   <= s1_seg_q + elem_idx_t'(s1_next_step[2*StepW-1:StepW]);
-      s1_field_q <= 3'(s1_next_step[StepW-1:0]);
+    end else begin
+      if (s1_issue) begin
+        s1_first_q <= 1'b0;
+        s1_pos_q   <= s1_next_pos;
+        s1_seg_q   <= s1_seg_q + elem_idx_t'(s1_next_step[2*StepW-1:StepW]);
+        s1_field_q <= 3'(s1_next_step[StepW-1:0]);
+      end
+      if (s1_trim) begin
+        s1_req_q.be <= s1_req_q.be & below(s1_span_q.last_off);
+      end
     end
   end
 
@@ -313,8 +440,12 @@ module cvt_lsu_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
+      s2_cut_q   <= 1'b0;
     end else begin
       s2_valid_q <= s1_issue;
+      if (s1_issue) begin
+        s2_cut_q <= s1_cut_q || s1_cut;
+      end
     end
   end
 
@@ -326,8 +457,9 @@ module cvt_lsu_store
       s2_slot_q <= s1_req_q.slot;
       s2_store_q <= s1_req_q.store;
       s2_addr_q <= s1_req_q.line;
-      s2_be_q <= s1_req_q.be;
+      s2_be_q <= s1_trim ? s1_req_q.be & below(s1_span_q.last_off) : s1_req_q.be;
       s2_lid_q <= s1_req_q.lid;
+      s2_span_q <= s1_span_q;
       s2_word_q <= pass_word;
       s2_rot_q <= pass_rot;
       s2_sel_q <= pass_sel;
@@ -390,14 +522,14 @@ module cvt_lsu_store
   // A one-pass line is offered straight from the pack stage while the queue is empty, and
   // is queued only if it is not taken. This saves a cycle of load and store latency.
   assign bypass = s2_valid_q && s2_first_q && s2_last_q && (out_count == '0) &&
-      !slot_i[s2_slot_q].killed;
+      !slot_i[s2_slot_q].killed && !s2_cut_q;
   assign bypass_take = bypass && mem_req_ready_i;
 
-  // A killed request is dropped only at the head, one a cycle, because the drop port reports
-  // one load identifier a cycle.
-  assign head_killed = slot_i[out_q[0].slot].killed;
-  assign mem_req_valid_o = direct || bypass || (out_valid_q[0] && (out_offered_q || !head_killed));
-  assign out_drop = out_valid_q[0] && !out_offered_q && head_killed;
+  // A killed or cut request is dropped only at the head, one a cycle, because the drop port
+  // reports one load identifier a cycle.
+  assign head_dead = slot_i[out_q[0].slot].killed || out_cut_q[0];
+  assign mem_req_valid_o = direct || bypass || (out_valid_q[0] && (out_offered_q || !head_dead));
+  assign out_drop = out_valid_q[0] && !out_offered_q && head_dead;
   assign out_pop = (out_valid_q[0] && mem_req_valid_o && mem_req_ready_i) || out_drop;
   assign out_push = s2_valid_q && !bypass_take;
 
@@ -437,24 +569,30 @@ module cvt_lsu_store
     if (!rst_ni) begin
       out_valid_q <= '0;
       out_open_q <= '0;
+      out_cut_q <= '0;
       out_offered_q <= 1'b0;
     end else begin
       for (int e = 0; e < OutDepth; e++) begin
         logic next_valid;
         logic next_open;
+        logic next_cut;
         if (out_pop) begin
           next_valid = (e + 1 < OutDepth) && out_valid_q[(e+1)%OutDepth];
           next_open  = (e + 1 < OutDepth) && out_open_q[(e+1)%OutDepth];
+          next_cut   = (e + 1 < OutDepth) && (out_cut_q[(e+1)%OutDepth] || out_cut[(e+1)%OutDepth]);
         end else begin
           next_valid = out_valid_q[e];
           next_open  = out_open_q[e];
+          next_cut   = out_cut_q[e] || out_cut[e];
         end
         if (out_push && (out_target == OutCountW'(e))) begin
           next_valid = s2_last_q;
           next_open  = !s2_last_q;
+          next_cut   = s2_cut_q || s2_cut || (!s2_first_q && next_cut);
         end
         out_valid_q[e] <= next_valid;
         out_open_q[e]  <= next_open;
+        out_cut_q[e]   <= next_cut;
       end
       if (out_pop || bypass_take || direct) begin
         out_offered_q <= 1'b0;
@@ -467,14 +605,20 @@ module cvt_lsu_store
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < OutDepth; e++) begin
       out_entry_t source;
+      logic       source_trim;
       source = (out_pop && (e + 1 < OutDepth)) ? out_q[(e+1)%OutDepth] : out_q[e];
+      source_trim = (out_pop && (e + 1 < OutDepth)) ? out_trim[(e+1)%OutDepth] : out_trim[e];
+      if (source_trim) begin
+        source.be = source.be & below(source.span.last_off);
+      end
       if (out_push && (out_target == OutCountW'(e))) begin
         if (s2_first_q) begin
           out_q[e].slot <= s2_slot_q;
           out_q[e].store <= s2_store_q;
           out_q[e].line <= s2_addr_q;
-          out_q[e].be <= s2_be_q;
+          out_q[e].be <= s2_trim ? s2_be_q & below(s2_span_q.last_off) : s2_be_q;
           out_q[e].lid <= s2_lid_q;
+          out_q[e].span <= s2_span_q;
           out_q[e].data <= packed_data;
         end else begin
           out_q[e] <= source;
@@ -482,6 +626,8 @@ module cvt_lsu_store
         end
       end else if (out_pop && (e + 1 < OutDepth)) begin
         out_q[e] <= source;
+      end else if (source_trim) begin
+        out_q[e].be <= source.be;
       end
     end
   end
@@ -544,6 +690,47 @@ module cvt_lsu_store
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       mem_req_valid_o && !direct && !out_offered_q |->
       !slot_i[out_valid_q[0] ? out_q[0].slot : s2_slot_q].killed);
+
+  // no cut request offered in a new cycle
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      mem_req_valid_o && !direct && !out_offered_q |->
+      !(out_valid_q[0] ? out_cut_q[0] : s2_cut_q));
+
+  // Requests leave issue in field order, so a response error found later lies at or below
+  // the first field of every request held here, and a deny of a second part reaches only
+  // the last field. The cut by line offset relies on this.
+  function automatic logic fault_fits(fault_now_t err, fault_now_t deny, tag_t slot,
+                                      elem_idx_t first_k, elem_idx_t last_k);
+    return !(reaches(err, slot, last_k) && !reaches(err, slot, first_k)) &&
+        !(reaches(deny, slot, last_k) && !reaches(deny, slot, first_k) && deny.k != last_k);
+  endfunction
+
+  logic                take_fits;
+  logic                s1_fits;
+  logic                s2_fits;
+  logic [OutDepth-1:0] out_fits;
+
+  assign take_fits = fault_fits(err_now, deny_now, req_i.slot, take_span.first_k, take_span.last_k);
+
+  assign s1_fits = fault_fits(
+      err_now, deny_now, s1_req_q.slot, s1_span_q.first_k, s1_span_q.last_k
+  );
+  assign s2_fits = fault_fits(err_now, deny_now, s2_slot_q, s2_span_q.first_k, s2_span_q.last_k);
+  always_comb begin
+    for (int e = 0; e < OutDepth; e++) begin
+      out_fits[e] =
+          fault_fits(err_now, deny_now, out_q[e].slot, out_q[e].span.first_k, out_q[e].span.last_k);
+    end
+  end
+
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_take |-> !deny_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_take |-> take_fits);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |-> s1_fits);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> s2_fits);
+  for (genvar e = 0; e < OutDepth; e++) begin : gen_cut_assert
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        out_valid_q[e] || out_open_q[e] |-> out_fits[e]);
+  end
 
   // output queue bounds and packing
   assert property (@(posedge clk_i) disable iff (!rst_ni)
