@@ -117,6 +117,9 @@ module cvt_lsu_top
   fault_t                    rec;
   logic                      iss_fault_valid;
   lsu_fault_t                iss_fault;
+  logic                      deny_valid;
+  tag_t                      deny_slot;
+  elem_idx_t                 deny_k;
   logic                      req_valid;
   lsu_req_t                  req;
   logic                      req_ready;
@@ -140,6 +143,11 @@ module cvt_lsu_top
   // load path
   logic                      ld_fault_valid;
   lsu_fault_t                ld_fault;
+  logic                      rsp_err_valid;
+  tag_t                      rsp_err_slot;
+  elem_idx_t                 rsp_err_k;
+  tag_mask_t                 err_limit_valid;
+  elem_idx_t  [LsuSlots-1:0] err_limit_k;
   tag_mask_t                 ld_idle;
   logic       [NumBanks-1:0] ld_wr_en;
   tag_t       [NumBanks-1:0] ld_wr_slot;
@@ -294,6 +302,8 @@ module cvt_lsu_top
       .pmp_o            (pmp_o),
       .pmp_deny_i       (pmp_deny_i),
       .ord_clear_i      (ord_clear_i),
+      .err_limit_valid_i(err_limit_valid),
+      .err_limit_k_i    (err_limit_k),
       .req_valid_o      (req_valid),
       .req_o            (req),
       .req_ready_i      (req_ready),
@@ -307,6 +317,9 @@ module cvt_lsu_top
       .rec_o            (rec),
       .iss_fault_valid_o(iss_fault_valid),
       .iss_fault_o      (iss_fault),
+      .deny_valid_o     (deny_valid),
+      .deny_slot_o      (deny_slot),
+      .deny_k_o         (deny_k),
       .iss_limit_valid_o(iss_limit_valid),
       .iss_limit_k_o    (iss_limit_k)
   );
@@ -321,6 +334,12 @@ module cvt_lsu_top
       .slot_i          (slot),
       .slot_instr_i    (slot_instr),
       .sd_rows_i       (sd_rows),
+      .rsp_err_valid_i (rsp_err_valid),
+      .rsp_err_slot_i  (rsp_err_slot),
+      .rsp_err_k_i     (rsp_err_k),
+      .deny_valid_i    (deny_valid),
+      .deny_slot_i     (deny_slot),
+      .deny_k_i        (deny_k),
       .req_valid_i     (req_valid),
       .req_i           (req),
       .req_ready_o     (req_ready),
@@ -342,41 +361,46 @@ module cvt_lsu_top
       .mem_rsp_t(mem_rsp_t),
       .rfwr_t   (rfwr_t)
   ) u_load (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .alloc_valid_i   (alloc_valid),
-      .alloc_slot_i    (alloc_slot),
-      .head_i          (head),
-      .slot_i          (slot),
-      .slot_instr_i    (slot_instr),
-      .mask_i          (mask),
-      .mask_valid_i    (mask_valid),
-      .mem_rsp_valid_i (mem_rsp_valid_i),
-      .mem_rsp_i       (mem_rsp_i),
-      .mem_rsp_ready_o (mem_rsp_ready_o),
-      .lid_wr_valid_i  (lid_wr_valid),
-      .lid_wr_i        (lid_wr),
-      .lid_free_o      (lid_free),
-      .seg_credit_ret_o(seg_credit_ret),
-      .rows_closed_i   (rows_closed),
-      .lid_drop_valid_i(lid_drop_valid),
-      .lid_drop_i      (lid_drop),
-      .limit_valid_i   (iss_limit_valid),
-      .limit_k_i       (iss_limit_k),
-      .buf_wr_en_o     (ld_wr_en),
-      .buf_wr_slot_o   (ld_wr_slot),
-      .buf_wr_data_o   (ld_wr_data),
-      .buf_wr_be_o     (ld_wr_be),
-      .buf_rd_en_o     (rf_rd_en),
-      .buf_rd_slot_o   (rf_rd_slot),
-      .buf_rd_row_o    (rf_rd_row),
-      .buf_rd_data_i   (rf_rd_data),
-      .rfwr_valid_o    (rfwr_valid_o),
-      .rfwr_o          (rfwr_o),
-      .rfwr_ready_i    (rfwr_ready_i),
-      .ld_fault_valid_o(ld_fault_valid),
-      .ld_fault_o      (ld_fault),
-      .ld_idle_o       (ld_idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (alloc_valid),
+      .alloc_slot_i     (alloc_slot),
+      .head_i           (head),
+      .slot_i           (slot),
+      .slot_instr_i     (slot_instr),
+      .mask_i           (mask),
+      .mask_valid_i     (mask_valid),
+      .mem_rsp_valid_i  (mem_rsp_valid_i),
+      .mem_rsp_i        (mem_rsp_i),
+      .mem_rsp_ready_o  (mem_rsp_ready_o),
+      .lid_wr_valid_i   (lid_wr_valid),
+      .lid_wr_i         (lid_wr),
+      .lid_free_o       (lid_free),
+      .seg_credit_ret_o (seg_credit_ret),
+      .rows_closed_i    (rows_closed),
+      .lid_drop_valid_i (lid_drop_valid),
+      .lid_drop_i       (lid_drop),
+      .limit_valid_i    (iss_limit_valid),
+      .limit_k_i        (iss_limit_k),
+      .buf_wr_en_o      (ld_wr_en),
+      .buf_wr_slot_o    (ld_wr_slot),
+      .buf_wr_data_o    (ld_wr_data),
+      .buf_wr_be_o      (ld_wr_be),
+      .buf_rd_en_o      (rf_rd_en),
+      .buf_rd_slot_o    (rf_rd_slot),
+      .buf_rd_row_o     (rf_rd_row),
+      .buf_rd_data_i    (rf_rd_data),
+      .rfwr_valid_o     (rfwr_valid_o),
+      .rfwr_o           (rfwr_o),
+      .rfwr_ready_i     (rfwr_ready_i),
+      .ld_fault_valid_o (ld_fault_valid),
+      .ld_fault_o       (ld_fault),
+      .ld_idle_o        (ld_idle),
+      .rsp_err_valid_o  (rsp_err_valid),
+      .rsp_err_slot_o   (rsp_err_slot),
+      .rsp_err_k_o      (rsp_err_k),
+      .err_limit_valid_o(err_limit_valid),
+      .err_limit_k_o    (err_limit_k)
   );
 
   cvt_lsu_databuf #(
