@@ -34,6 +34,8 @@ module tb_lsu_issue;
   lsu_pmp_req_t                pmp;
   logic                        pmp_deny;
   tag_mask_t                   ord_clear;
+  tag_mask_t                   err_valid;
+  elem_idx_t    [LsuSlots-1:0] err_k;
   logic                        req_valid;
   lsu_req_t                    req;
   logic                        req_ready;
@@ -48,6 +50,9 @@ module tb_lsu_issue;
   fault_t                      rec;
   logic                        iss_fault_valid;
   lsu_fault_t                  iss_fault;
+  logic                        deny_valid;
+  tag_t                        deny_slot;
+  elem_idx_t                   deny_k;
   tag_mask_t                   limit_valid;
   evl_t         [LsuSlots-1:0] limit_k;
 
@@ -72,6 +77,8 @@ module tb_lsu_issue;
       .pmp_o            (pmp),
       .pmp_deny_i       (pmp_deny),
       .ord_clear_i      (ord_clear),
+      .err_limit_valid_i(err_valid),
+      .err_limit_k_i    (err_k),
       .req_valid_o      (req_valid),
       .req_o            (req),
       .req_ready_i      (req_ready),
@@ -85,6 +92,9 @@ module tb_lsu_issue;
       .rec_o            (rec),
       .iss_fault_valid_o(iss_fault_valid),
       .iss_fault_o      (iss_fault),
+      .deny_valid_o     (deny_valid),
+      .deny_slot_o      (deny_slot),
+      .deny_k_o         (deny_k),
       .iss_limit_valid_o(limit_valid),
       .iss_limit_k_o    (limit_k)
   );
@@ -102,6 +112,7 @@ module tb_lsu_issue;
   int                t_kill       [MaxInstr];
   int                t_inject_k   [MaxInstr];
   int                t_inject_at  [MaxInstr];
+  int                t_error_req  [MaxInstr];
   int                t_ord        [MaxInstr];
   int                t_late       [MaxInstr];
   int                fault_page   [logic      [51:0]];
@@ -111,6 +122,7 @@ module tb_lsu_issue;
   int                result_pct;
   int                split_pct;
   int                lid_max;
+  int                lid_fixed;
   int                credit_max;
   int                most_lids;
   int                most_lines;
@@ -146,6 +158,8 @@ module tb_lsu_issue;
   int    iss_fault_k    [MaxInstr];
   logic  iss_fault_p2   [MaxInstr];
   logic  passed         [MaxInstr];
+  int    loads_sent     [MaxInstr];
+  int    error_k        [MaxInstr];
   int    inst_of        [LsuSlots];
   int    last_inst;
   int    stat_requests;
@@ -153,6 +167,7 @@ module tb_lsu_issue;
   int    stat_split;
   int    stat_denies;
   int    stat_faults;
+  int    stat_errors;
 
   function automatic logic [43:0] ppn_of(logic [51:0] vpn);
     return vpn[43:0] ^ 44'h0_0000_3a5c_1;
@@ -273,6 +288,7 @@ module tb_lsu_issue;
   logic    slot_busy   [LsuSlots];
   int      lid_due     [ MaxLids];
   int      lid_owner   [ MaxLids];
+  int      lid_error   [ MaxLids];
   int      credit_due  [       $];
   int      credits_out;
 
@@ -350,6 +366,22 @@ module tb_lsu_issue;
     end
     groups_left[n] = total;
   endtask
+
+  // highest field with a byte in a request
+  function automatic int last_field(lsu_req_t r);
+    int last;
+    last = -1;
+    if (r.kind == ReqElem) begin
+      for (int p = 0; p < MaxParts; p++) begin
+        if (r.part[p].valid) last = int'(r.part[p].k);
+      end
+    end else begin
+      for (int j = 0; j < 64; j++) begin
+        if (r.be[j]) last = (int'(r.grp_off) + j) >>> t_instr[inst_of[r.slot]].eew;
+      end
+    end
+    return last;
+  endfunction
 
   // checks on one request
   task automatic check_request(lsu_req_t r);
@@ -477,6 +509,11 @@ module tb_lsu_issue;
             $error("%s: second part of a field not first in its request", scenario);
             errors++;
           end
+          if (p > 0 && ins.form == FormIdxUnord && ins.nf == 0 && int'(r.part[p].off) + s > 64)
+          begin
+            $error("%s: first part of field %0d coalesced behind other fields", scenario, k);
+            errors++;
+          end
           if (p > 0 && int'(r.part[p].k) <= int'(r.part[p-1].k)) begin
             $error("%s: parts out of field order", scenario);
             errors++;
@@ -565,11 +602,12 @@ module tb_lsu_issue;
     int   expected [logic [64:0]];
     int   performed[logic [64:0]];
     logic relaxed;
-    relaxed = (t_kill[n] >= 0) || (t_inject_k[n] >= 0);
+    relaxed = (t_kill[n] >= 0) || (t_inject_k[n] >= 0) || (error_k[n] >= 0);
     limit   = e_parts[n].size();
     if (e_pmp_part[n] >= 0) limit = e_pmp_part[n];
     for (int p = 0; p < limit; p++) begin
       if (t_inject_k[n] >= 0 && e_parts[n][p].k >= t_inject_k[n]) break;
+      if (error_k[n] >= 0 && e_parts[n][p].k >= error_k[n]) break;
       for (int b = 0; b < e_parts[n][p].len; b++) begin
         expected[{e_parts[n][p].k[8:0], pa_of(e_parts[n][p].va+64'(b))}]++;
       end
@@ -609,17 +647,21 @@ module tb_lsu_issue;
   endtask
 
   // one cycle of every driver, sampled before the edge
-  int        ord_seen    [LsuSlots];
+  int        ord_seen       [LsuSlots];
 
   tag_mask_t killed_seen;
-  rows_t     rows_due    [LsuSlots];
+  rows_t     rows_due       [LsuSlots];
   logic      offer_prev;
   logic      taken_prev;
   logic      direct_prev;
   lsu_req_t  req_prev;
+  logic      deny_prev;
+  tag_t      deny_slot_prev;
+  elem_idx_t deny_k_prev;
   int        empty_pct;
 
   task automatic drive_cycle();
+    int top_field;
     // checks at the edge
     for (int s = 0; s < LsuSlots; s++) begin
       if ((rows_due[s] & ~rows_closed[s]) != '0) begin
@@ -629,12 +671,28 @@ module tb_lsu_issue;
         rows_due[s] = '0;
       end
     end
+    // the store path sees a deny in the cycle before the queue does
+    if (iss_fault_valid != deny_prev || (iss_fault_valid && (iss_fault.slot != deny_slot_prev
+                                                             || iss_fault.k != deny_k_prev))) begin
+      $error("%s: PMP fault not given to the store path a cycle ahead", scenario);
+      errors++;
+    end
+    deny_prev = deny_valid;
+    deny_slot_prev = deny_slot;
+    deny_k_prev = deny_k;
     if (req_valid && killed_seen[req.slot] && !(offer_prev && !taken_prev && direct_prev)) begin
       $error("%s: request of slot %0d offered after its kill was visible", scenario, req.slot);
       errors++;
     end
     if (offer_prev && !taken_prev && direct_prev && !(req_valid && req == req_prev)) begin
       $error("%s: load offered at the memory port withdrawn or changed", scenario);
+      errors++;
+    end
+    top_field = last_field(req);
+    if (req_valid && !(offer_prev && !taken_prev && direct_prev) && err_valid[req.slot]
+        && top_field >= int'(err_k[req.slot])) begin
+      $error("%s: request of slot %0d up to field %0d offered after a response error at %0d",
+             scenario, req.slot, top_field, err_k[req.slot]);
       errors++;
     end
     offer_prev = req_valid;
@@ -660,8 +718,11 @@ module tb_lsu_issue;
           $error("%s: identifier %0d given twice", scenario, req.lid);
           errors++;
         end
-        lid_due[req.lid]   = cycle + 1 + ($urandom % lid_max);
+        lid_due[req.lid] = (lid_fixed > 0) ? cycle + lid_fixed : cycle + 1 + ($urandom % lid_max);
         lid_owner[req.lid] = inst_of[req.slot];
+        lid_error[req.lid] = (loads_sent[inst_of[req.slot]] == t_error_req[inst_of[req.slot]]) ?
+            int'(req.first_k) : -1;
+        loads_sent[inst_of[req.slot]]++;
         begin
           int busy;
           busy = 0;
@@ -701,7 +762,9 @@ module tb_lsu_issue;
       int   limit;
       logic covered;
       n = inst_of[s];
-      if (!slot_busy[s] || t_kill[n] >= 0 || t_inject_k[n] >= 0) continue;
+      if (!slot_busy[s] || t_kill[n] >= 0 || t_inject_k[n] >= 0 || t_error_req[n] >= 0) begin
+        continue;
+      end
       if (alloc_valid && alloc_slot == tag_t'(s)) continue;
       limit   = expected_limit(n);
       covered = limit_valid[s] && int'(limit_k[s]) <= limit;
@@ -740,11 +803,32 @@ module tb_lsu_issue;
     lid_free = '0;
     credit_ret = '0;
 
-    // identifiers and credits come back
+    // the queue learns a response error a cycle after the load path
+    for (int s = 0; s < LsuSlots; s++) begin
+      if (err_valid[s] && slot_busy[s] && (!slot[s].fault || slot[s].fault_k > err_k[s])) begin
+        slot[s].fault   = 1'b1;
+        slot[s].fault_k = err_k[s];
+      end
+    end
+
+    // identifiers and credits come back, and an error response is seen in the cycle after
     for (int l = 0; l < MaxLids; l++) begin
       if (lid_due[l] != 0 && lid_due[l] <= cycle) begin
         lid_free[l] = 1'b1;
         lid_due[l]  = 0;
+        if (lid_error[l] >= 0) begin
+          int n;
+          int s;
+          n = lid_owner[l];
+          s = n % LsuSlots;
+          if (!err_valid[s] || int'(err_k[s]) > lid_error[l]) begin
+            err_valid[s] = 1'b1;
+            err_k[s]     = elem_idx_t'(lid_error[l]);
+          end
+          if (error_k[n] < 0 || error_k[n] > lid_error[l]) error_k[n] = lid_error[l];
+          lid_error[l] = -1;
+          stat_errors++;
+        end
       end
     end
     for (int c = 0; c < credit_due.size() && credit_ret < 2; c++) begin
@@ -783,6 +867,7 @@ module tb_lsu_issue;
       slot[s] = '0;
       slot[s].valid = 1'b1;
       slot_busy[s] = 1'b1;
+      err_valid[s] = 1'b0;
       rows_due[s] = '0;
       inst_of[s] = next_alloc;
       alloc_time[next_alloc] = cycle;
@@ -892,6 +977,7 @@ module tb_lsu_issue;
     result_pct = 70;
     split_pct = 20;
     lid_max = 24;
+    lid_fixed = 0;
     credit_max = 12;
     empty_pct = 70;
     full_beats = 1'b0;
@@ -917,6 +1003,7 @@ module tb_lsu_issue;
     t_kill[count] = -1;
     t_inject_k[count] = -1;
     t_inject_at[count] = 0;
+    t_error_req[count] = -1;
     t_ord[count] = 0;
     t_late[count] = 0;
     for (int i = 0; i < 512; i++) t_index[count][i] = 64'(i) << ins.eew;
@@ -933,6 +1020,8 @@ module tb_lsu_issue;
     mask = '0;
     mask_valid = '0;
     ord_clear = '0;
+    err_valid = '0;
+    err_k = '0;
     req_ready = 1'b0;
     path_empty = 1'b0;
     direct_prev = 1'b0;
@@ -944,6 +1033,7 @@ module tb_lsu_issue;
     credit_due.delete();
     credits_out = 0;
     killed_seen = '0;
+    deny_prev = 1'b0;
     offer_prev = 1'b0;
     taken_prev = 1'b0;
     cycle = 0;
@@ -952,6 +1042,7 @@ module tb_lsu_issue;
     stat_split = 0;
     stat_denies = 0;
     stat_faults = 0;
+    stat_errors = 0;
     stat_bytes = 0;
     most_lids = 0;
     most_lines = 0;
@@ -971,6 +1062,7 @@ module tb_lsu_issue;
     for (int l = 0; l < MaxLids; l++) begin
       lid_due[l]   = 0;
       lid_owner[l] = 0;
+      lid_error[l] = -1;
     end
     for (int n = 0; n < count; n++) begin
       plan(n);
@@ -980,6 +1072,8 @@ module tb_lsu_issue;
       iss_fault_k[n] = 0;
       iss_fault_p2[n] = 1'b0;
       passed[n] = 1'b0;
+      loads_sent[n] = 0;
+      error_k[n] = -1;
       planned[n] = 1'b0;
       groups_left[n] = -1;
       groups_sent[n] = 0;
@@ -1004,9 +1098,9 @@ module tb_lsu_issue;
     end
     repeat (30) drive_cycle();
     $display(
-        "%s %s: %0d instructions, %0d cycles, %0d requests (%0d coalesced, %0d second parts), %0d denied checks, %0d faults",
+        "%s %s: %0d instructions, %0d cycles, %0d requests (%0d coalesced, %0d second parts), %0d denied checks, %0d faults, %0d response errors",
         (errors == start) ? "pass" : "FAIL", name, count, cycle, stat_requests, stat_coalesced,
-        stat_split, stat_denies, stat_faults);
+        stat_split, stat_denies, stat_faults, stat_errors);
   endtask
 
   // scenarios
@@ -1089,6 +1183,20 @@ module tb_lsu_issue;
     add(ins);
     for (int i = 0; i < 64; i++) t_index[count-1][i] = 64'(i * 8 + 4 * (i % 2));
     run("coalesced gathers");
+
+    // every eighth field crosses into the next line
+    clear_scenario();
+    ins.form = FormIdxUnord;
+    ins.nf   = 3'd0;
+    ins.emul = 2'd3;
+    ins.evl  = evl_t'(128);
+    ins.base = 64'h0000_0000_000a_8000;
+    add(ins);
+    for (int i = 0; i < 128; i++) t_index[count-1][i] = 64'((i / 8) * 64 + (i % 8) * 8 + 6);
+    add(ins);
+    t_instr[count-1].store = 1'b1;
+    for (int i = 0; i < 128; i++) t_index[count-1][i] = 64'((i / 8) * 64 + (i % 8) * 8 + 6);
+    run("coalesced gathers across lines");
   endtask
 
   task automatic line_splits();
@@ -1275,7 +1383,50 @@ module tb_lsu_issue;
     run("late straddling leader");
   endtask
 
-  task automatic random_mix(int rounds);
+  // A load answered with an error stops its instruction's requests from the cycle after the
+  // response. Here the memory takes every load at once and answers it a cycle later, so the
+  // line after the error still leaves in the response cycle and the next one must not.
+  task automatic response_errors();
+    lsu_instr_t ins;
+    clear_scenario();
+    ready_pct  = 100;
+    result_pct = 100;
+    split_pct  = 0;
+    empty_pct  = 100;
+    lid_fixed  = 2;
+    full_beats = 1'b1;
+    add(unit_instr(1'b0, 3'd0, 2'd1, 2'd3, 256, 64'h0000_0000_0021_0000));
+    t_error_req[count-1] = 3;
+    add(unit_instr(1'b0, 3'd0, 2'd1, 2'd3, 256, 64'h0000_0000_0022_0000));
+    run("response error on the fourth line");
+    $display("lines sent of the instruction with the error: %0d of 8", loads_sent[0]);
+
+    clear_scenario();
+    ready_pct  = 100;
+    result_pct = 100;
+    split_pct  = 0;
+    lid_fixed  = 2;
+    full_beats = 1'b1;
+    add(unit_instr(1'b0, 3'd2, 2'd0, 2'd0, 64, 64'h0000_0000_0023_0000));
+    t_error_req[count-1] = 1;
+    ins = '0;
+    ins.form = FormStrided;
+    ins.eew = 2'd3;
+    ins.emul = 2'd3;
+    ins.evl = evl_t'(64);
+    ins.stride = 64'd72;
+    ins.base = 64'h0000_0000_0024_0000;
+    add(ins);
+    t_error_req[count-1] = 5;
+    ins.form = FormIdxUnord;
+    ins.base = 64'h0000_0000_0025_0000;
+    add(ins);
+    for (int i = 0; i < 64; i++) t_index[count-1][i] = 64'((i / 4) * 64 + (i % 4) * 8);
+    t_error_req[count-1] = 2;
+    run("response errors on segment lines and element requests");
+  endtask
+
+  task automatic random_mix(int rounds, int error_pct = 0);
     clear_scenario();
     ready_pct  = 60;
     result_pct = 60;
@@ -1325,12 +1476,15 @@ module tb_lsu_issue;
         t_inject_k[count-1]  = $urandom % 64;
         t_inject_at[count-1] = $urandom % 30;
       end
+      if (error_pct > 0 && !ins.store && $urandom % 100 < error_pct) begin
+        t_error_req[count-1] = $urandom % 4;
+      end
       t_ord[count-1] = $urandom % 20;
       if ($urandom % 5 == 0) fault_page[52'(n+33)] = 1;
     end
     deny_lo = {ppn_of(52'd40), 12'h100};
     deny_hi = deny_lo + 56'd40;
-    run("random mix");
+    run((error_pct > 0) ? "random mix with response errors" : "random mix");
   endtask
 
   // issue alone, every port ready: line requests and coalesced fields a cycle
@@ -1422,6 +1576,9 @@ module tb_lsu_issue;
     late_straddle_fault();
     random_mix(24);
     random_mix(24);
+    response_errors();
+    random_mix(24, 60);
+    random_mix(24, 60);
     throughput();
     if (errors == 0) $display("PASS tb_lsu_issue");
     else $display("FAIL tb_lsu_issue: %0d errors", errors);
