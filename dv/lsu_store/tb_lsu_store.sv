@@ -13,6 +13,12 @@ module tb_lsu_store;
   lsu_slot_t    [LsuSlots-1:0] slot;
   lsu_instr_t   [LsuSlots-1:0] instr;
   rows_t        [LsuSlots-1:0] sd_rows;
+  logic                        err_valid;
+  tag_t                        err_slot;
+  elem_idx_t                   err_k;
+  logic                        deny_valid;
+  tag_t                        deny_slot;
+  elem_idx_t                   deny_k;
   logic                        req_valid;
   lsu_req_t                    req;
   logic                        req_ready;
@@ -33,6 +39,12 @@ module tb_lsu_store;
       .slot_i          (slot),
       .slot_instr_i    (instr),
       .sd_rows_i       (sd_rows),
+      .rsp_err_valid_i (err_valid),
+      .rsp_err_slot_i  (err_slot),
+      .rsp_err_k_i     (err_k),
+      .deny_valid_i    (deny_valid),
+      .deny_slot_i     (deny_slot),
+      .deny_k_i        (deny_k),
       .req_valid_i     (req_valid),
       .req_i           (req),
       .req_ready_o     (req_ready),
@@ -67,10 +79,15 @@ module tb_lsu_store;
   typedef struct {
     lsu_mem_req_t req;
     tag_t         slot;
+    int           first_k;
+    int           last_k;
+    int           last_off;
+    logic         offered;
+    logic         trimmed;
   } expect_t;
 
-  lsu_req_t drive_q              [$];
-  expect_t  expect_q             [$];
+  lsu_req_t drive_q              [       $];
+  expect_t  expect_q             [       $];
   int       errors = 0;
   string    test_name = "reset";
   int       cycle = 0;
@@ -81,6 +98,18 @@ module tb_lsu_store;
   int       first_mem_cycle = -1;
   int       last_mem_cycle = -1;
   int       first_req_cycle = -1;
+  int       cut = 0;
+  int       trimmed = 0;
+  int       loads_sent           [LsuSlots];
+  int       sent_k               [LsuSlots] [$];
+
+  // lowest response error or PMP deny of each slot, seen from the cycle after it is found
+  logic     fault_seen           [LsuSlots];
+  int       fault_seen_k         [LsuSlots];
+
+  function automatic logic above_fault(tag_t s, int first_k);
+    return fault_seen[s] && first_k >= fault_seen_k[s];
+  endfunction
 
   function automatic int eew_bytes(tag_t s);
     return 1 << instr[s].eew;
@@ -152,12 +181,45 @@ module tb_lsu_store;
   task automatic push(lsu_req_t r);
     expect_t e;
     r.line = line_t'($urandom) ^ line_t'(expect_q.size());
+    r.first_k = '0;
+    if (r.kind == ReqElem) begin
+      r.first_k = r.part[0].seg * (elem_idx_t'(instr[r.slot].nf) + 1'b1) + r.part[0].field;
+    end else begin
+      for (int j = LineBytes - 1; j >= 0; j--) begin
+        if (r.be[j]) begin
+          r.first_k = elem_idx_t'((int'(r.grp_off) + j) / eew_bytes(r.slot));
+        end
+      end
+    end
     e.req.store = r.store;
     e.req.line = r.line;
     e.req.be = r.be;
     e.req.data = expected_data(r);
     e.req.lid = r.lid;
     e.slot = r.slot;
+    e.first_k = int'(r.first_k);
+    e.last_k = e.first_k;
+    e.last_off = 0;
+    e.offered = 1'b0;
+    e.trimmed = 1'b0;
+    if (r.kind == ReqElem) begin
+      for (int p = 0; p < MaxParts; p++) begin
+        if (r.part[p].valid) begin
+          e.last_k   = int'(r.part[p].seg) * (int'(instr[r.slot].nf) + 1) + int'(r.part[p].field);
+          e.last_off = int'(r.part[p].off);
+        end
+      end
+    end else begin
+      for (int j = 0; j < LineBytes; j++) begin
+        if (r.be[j]) begin
+          e.last_k   = (int'(r.grp_off) + j) / eew_bytes(r.slot);
+          e.last_off = e.last_k * eew_bytes(r.slot) - int'(r.grp_off);
+        end
+      end
+      if (e.last_off < 0) begin
+        e.last_off = 0;
+      end
+    end
     drive_q.push_back(r);
     expect_q.push_back(e);
   endtask
@@ -241,6 +303,7 @@ module tb_lsu_store;
       r.part[p].valid = 1'b1;
       r.part[p].seg = elem_idx_t'(seg[p]);
       r.part[p].field = 3'(field[p]);
+      r.part[p].k = elem_idx_t'(seg[p] * (int'(instr[s].nf) + 1) + field[p]);
       r.part[p].off = LineOffW'(off[p]);
       r.part[p].skip = 3'(skip[p]);
       r.rows[field_row(s, seg[p], field[p])] = 1'b1;
@@ -292,13 +355,18 @@ module tb_lsu_store;
   assign mem_fire = mem_valid && mem_ready;
 
   // The driver stands for the second issue stage. A load offered at the memory port stays
-  // there until taken. Any other request of a killed slot is withdrawn, and requests of a
-  // killed slot are never offered, so their expectations go.
+  // there until taken. Any other request of a killed slot, or at or above a response error
+  // of its slot, is withdrawn, and such requests are never offered, so their expectations
+  // go.
   logic held_direct_q = 1'b0;
 
   always @(posedge clk) begin
     held_direct_q <= req_valid && !req_ready && req_direct;
   end
+
+  function automatic logic gone(lsu_req_t r);
+    return slot[r.slot].killed || above_fault(r.slot, int'(r.first_k));
+  endfunction
 
   task automatic forget(int at);
     expect_q.delete(at);
@@ -311,12 +379,14 @@ module tb_lsu_store;
       if (req_valid && req_fire_q) begin
         req_valid <= 1'b0;
       end
-      if (req_valid && !req_fire_q && !held_direct_q && slot[req.slot].killed) begin
+      if (req_valid && !req_fire_q && !held_direct_q && gone(req)) begin
         forget(expect_q.size() - drive_q.size() - 1);
         req_valid <= 1'b0;
         free = 1'b1;
       end
-      while (free && drive_q.size() != 0 && slot[drive_q[0].slot].killed) begin
+      while (free && drive_q.size() != 0 && gone(
+          drive_q[0]
+      )) begin
         forget(expect_q.size() - drive_q.size());
         void'(drive_q.pop_front());
       end
@@ -347,14 +417,34 @@ module tb_lsu_store;
         $error("new memory request of a killed slot");
         errors++;
       end
+      if (mem_valid && !mem_held_q && expect_q.size() != 0 && above_fault(
+              expect_q[0].slot, expect_q[0].first_k
+          )) begin
+        $error("%s: new memory request at field %0d of slot %0d after a fault at %0d", test_name,
+               expect_q[0].first_k, expect_q[0].slot, fault_seen_k[expect_q[0].slot]);
+        errors++;
+      end
+      if (mem_valid && expect_q.size() != 0) begin
+        expect_q[0].offered = 1'b1;
+      end
       if (mem_fire) begin
         if (expect_q.size() == 0) begin
           $error("unexpected memory request");
           errors++;
         end else begin
           expect_t e;
-          e = expect_q.pop_front();
-          if (mem_req !== e.req) begin
+          lsu_mem_req_t got;
+          e   = expect_q.pop_front();
+          got = mem_req;
+          // the data of a trimmed store is checked on its enabled bytes
+          if (e.trimmed) begin
+            for (int j = 0; j < LineBytes; j++) begin
+              if (!e.req.be[j]) begin
+                got.data[j*8+:8] = e.req.data[j*8+:8];
+              end
+            end
+          end
+          if (got !== e.req) begin
             $error("%s: memory request %0d mismatch: got store %0b line %h be %h lid %0d",
                    test_name, sent, mem_req.store, mem_req.line, mem_req.be, mem_req.lid);
             for (int j = 0; j < LineBytes; j++) begin
@@ -367,6 +457,10 @@ module tb_lsu_store;
             errors++;
           end
           sent++;
+          if (!e.req.store) begin
+            loads_sent[e.slot]++;
+            sent_k[e.slot].push_back(e.first_k);
+          end
           if (first_mem_cycle < 0) begin
             first_mem_cycle = cycle;
           end
@@ -376,9 +470,14 @@ module tb_lsu_store;
       if (drop_valid) begin
         expect_t e;
         e = expect_q.pop_front();
-        if (e.req.store || !slot[e.slot].killed || drop_lid !== e.req.lid) begin
+        if (e.req.store || !(slot[e.slot].killed || above_fault(
+                e.slot, e.first_k
+            )) || drop_lid !== e.req.lid) begin
           $error("wrong load dropped: lid %0d", drop_lid);
           errors++;
+        end
+        if (!slot[e.slot].killed) begin
+          cut++;
         end
         dropped++;
       end
@@ -388,8 +487,42 @@ module tb_lsu_store;
       end
       mem_held_q <= mem_valid && !mem_ready;
       mem_last_q <= mem_req;
+      if (err_valid) begin
+        fault_found(err_slot, int'(err_k));
+      end
+      if (deny_valid) begin
+        fault_found(deny_slot, int'(deny_k));
+      end
     end
   end
+
+  // A fault found in this cycle drops or trims the requests that the path holds and has not
+  // offered: a dropped store leaves no trace, and a dropped load is reported.
+  task automatic fault_found(tag_t s, int k);
+    int held;
+    held = expect_q.size() - drive_q.size() - ((req_valid && !req_fire) ? 1 : 0);
+    for (int n = held - 1; n >= 0; n--) begin
+      if (expect_q[n].slot == s && !expect_q[n].offered) begin
+        if (expect_q[n].first_k >= k) begin
+          if (expect_q[n].req.store) begin
+            expect_q.delete(n);
+            cut++;
+          end
+        end else if (expect_q[n].last_k >= k) begin
+          for (int j = expect_q[n].last_off; j < LineBytes; j++) begin
+            expect_q[n].req.be[j] = 1'b0;
+            expect_q[n].req.data[j*8+:8] = '0;
+          end
+          expect_q[n].trimmed = 1'b1;
+          trimmed++;
+        end
+      end
+    end
+    if (!fault_seen[s] || k < fault_seen_k[s]) begin
+      fault_seen[s]   = 1'b1;
+      fault_seen_k[s] = k;
+    end
+  endtask
 
   function automatic tag_t expect_head_slot();
     return expect_q.size() != 0 ? expect_q[0].slot : '0;
@@ -428,6 +561,9 @@ module tb_lsu_store;
     slot[s].valid = 1'b1;
     slot[s].committed = 1'b1;
     sd_rows[s] = '1;
+    fault_seen[s] = 1'b0;
+    loads_sent[s] = 0;
+    sent_k[s].delete();
   endtask
 
   task automatic measure_start();
@@ -479,6 +615,16 @@ module tb_lsu_store;
     void'($urandom(seed));
     req_valid = 1'b0;
     req = '0;
+    err_valid = 1'b0;
+    err_slot = '0;
+    err_k = '0;
+    deny_valid = 1'b0;
+    deny_slot = '0;
+    deny_k = '0;
+    for (int s = 0; s < LsuSlots; s++) begin
+      fault_seen[s] = 1'b0;
+      loads_sent[s] = 0;
+    end
     mem_ready = 1'b0;
     slot = '0;
     instr = '0;
@@ -700,6 +846,128 @@ module tb_lsu_store;
              last_mem_cycle - first_mem_cycle, dropped);
     if (sent != 2 || last_mem_cycle - first_mem_cycle > 1) begin
       $error("live load held up behind killed loads");
+      errors++;
+    end
+
+    // A response error of a load cuts the later loads of its slot that the path holds and
+    // has not offered yet. They are dropped and reported, a load already offered stays, and
+    // the loads of the other slot go on.
+    ready_percent = 25;
+    dropped = 0;
+    cut = 0;
+    for (int round = 0; round < 12; round++) begin
+      int wait_for;
+      int wait_cycles;
+      set_instr(0, 1'b1, 1, 0, 3);
+      set_instr(3, 1'b0, 1, 3, 3);
+      set_instr(2, 1'b0, 2, 1, 2);
+      for (int n = 0; n < 8; n++) begin
+        if (n % 3 == round % 3) begin
+          push_line(0, 1'b1, n * LineBytes, 0);
+        end
+        push_line(3, 1'b0, n * LineBytes, 0);
+        if (n % 2 == 0) begin
+          push_seg(2, 1'b0, n * LineBytes, 0);
+        end
+      end
+      wait_for = 1 + round % 4;
+      wait_cycles = 0;
+      while (loads_sent[3] < wait_for && wait_cycles < Timeout) begin
+        @(negedge clk);
+        wait_cycles++;
+      end
+      err_valid = 1'b1;
+      err_slot = 3;
+      err_k = elem_idx_t'((round % 2 == 0) ? sent_k[3][$] : sent_k[3][0]);
+      @(negedge clk);
+      err_valid = 1'b0;
+      drain($sformatf("response error, round %0d", round));
+      if (loads_sent[3] >= 8 || loads_sent[2] != 4) begin
+        $error(
+            "response error, round %0d: %0d loads of the faulting slot and %0d of the other sent",
+            round, loads_sent[3], loads_sent[2]);
+        errors++;
+      end
+    end
+    // the same with the memory always ready, the error landing on each stage in turn
+    ready_percent = 100;
+    for (int delay = 0; delay < 8; delay++) begin
+      set_instr(0, 1'b1, 1, 0, 3);
+      set_instr(3, 1'b0, 1, 3, 3);
+      push_line(3, 1'b0, 0, 0);
+      drain("response error, first load");
+      push_line(0, 1'b1, 0, 0);
+      for (int n = 1; n < 4; n++) begin
+        push_line(3, 1'b0, n * LineBytes, 0);
+      end
+      repeat (delay) @(negedge clk);
+      err_valid = 1'b1;
+      err_slot = 3;
+      err_k = '0;
+      @(negedge clk);
+      err_valid = 1'b0;
+      drain($sformatf("response error after %0d cycles", delay));
+    end
+    $display("response errors: %0d held loads cut and dropped", cut);
+
+    // A PMP deny of a second part trims the first part from a request held behind a store,
+    // and drops a held request that holds nothing else. The trimmed store still waits for
+    // its rows in the request stage.
+    begin
+      int seg[8];
+      int field[8];
+      int off[8];
+      int skip[8];
+      int cut_before;
+      cut_before = cut;
+      trimmed = 0;
+      ready_percent = 0;
+      set_instr(0, 1'b1, 1, 0, 3);
+      set_instr(1, 1'b1, 2, 3, 1);
+      set_instr(2, 1'b0, 2, 3, 1);
+      set_instr(3, 1'b0, 2, 3, 1);
+      sd_rows[1] = '0;
+      push_line(0, 1'b1, 0, 0);
+      seg   = '{2, 2, 0, 0, 0, 0, 0, 0};
+      field = '{0, 1, 0, 0, 0, 0, 0, 0};
+      off   = '{52, 60, 0, 0, 0, 0, 0, 0};
+      skip  = '{0, 0, 0, 0, 0, 0, 0, 0};
+      push_elem(3, 1'b0, 2, seg, field, off, skip);
+      seg   = '{3, 0, 0, 0, 0, 0, 0, 0};
+      field = '{1, 0, 0, 0, 0, 0, 0, 0};
+      off   = '{60, 0, 0, 0, 0, 0, 0, 0};
+      push_elem(2, 1'b0, 1, seg, field, off, skip);
+      seg   = '{1, 1, 0, 0, 0, 0, 0, 0};
+      field = '{0, 1, 0, 0, 0, 0, 0, 0};
+      off   = '{52, 60, 0, 0, 0, 0, 0, 0};
+      push_elem(1, 1'b1, 2, seg, field, off, skip);
+      while (drive_q.size() != 0 || req_valid) begin
+        @(negedge clk);
+      end
+      repeat (4) @(negedge clk);
+      deny_valid = 1'b1;
+      deny_slot = 3;
+      deny_k = 9'd5;
+      @(negedge clk);
+      deny_slot = 2;
+      deny_k = 9'd7;
+      @(negedge clk);
+      deny_slot = 1;
+      deny_k = 9'd3;
+      @(negedge clk);
+      deny_valid = 1'b0;
+      repeat (4) @(negedge clk);
+      sd_rows[1] = '1;
+      ready_percent = 100;
+      drain("deny of second parts");
+      $display("denies: %0d held requests trimmed, %0d dropped", trimmed, cut - cut_before);
+      if (trimmed != 2 || cut - cut_before != 1 || loads_sent[3] != 1 || loads_sent[2] != 0) begin
+        $error("deny of second parts: %0d trimmed, %0d dropped", trimmed, cut - cut_before);
+        errors++;
+      end
+    end
+    if (cut == 0) begin
+      $error("no held load was cut by a response error");
       errors++;
     end
 
