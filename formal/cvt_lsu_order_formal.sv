@@ -39,12 +39,18 @@ module cvt_lsu_order_formal
     input rows_t                        req_rows_i,
     input logic          [LineOffW-1:0] req_off_i,
     input logic          [         2:0] req_skip_i,
+    input logic          [         1:0] req_first_k_i,
     input lid_t                         req_lid_i,
     input rows_t         [LsuSlots-1:0] sd_rows_i,
 
     input logic mem_req_ready_i,
     input logic mem_rsp_valid_i,
-    input lid_t mem_rsp_lid_i
+    input lid_t mem_rsp_lid_i,
+    input logic mem_rsp_err_i,
+
+    input logic       deny_valid_i,
+    input tag_t       deny_slot_i,
+    input logic [1:0] deny_k_i
 );
 
   localparam cvt_lsu_cfg_t Cfg = '{load_ids: LoadIds, index_regs: 1, rsp_lines: 2, coalesce: 8};
@@ -77,6 +83,8 @@ module cvt_lsu_order_formal
   tag_mask_t                   st_busy;
   logic                        lid_drop_valid;
   lid_t                        lid_drop;
+  tag_t                        rsp_err_slot;
+  elem_idx_t                   rsp_err_k;
 
   // narrow fields, the rest held at zero
   always_comb begin
@@ -102,6 +110,7 @@ module cvt_lsu_order_formal
     req.part[0].valid = 1'b1;
     req.part[0].off = req_off_i;
     req.part[0].skip = req_skip_i;
+    req.first_k = elem_idx_t'(req_first_k_i);
     req.lid = req_store_i ? '0 : req_lid_i;
   end
 
@@ -157,6 +166,12 @@ module cvt_lsu_order_formal
       .slot_i          (slots),
       .slot_instr_i    (slot_instr),
       .sd_rows_i       (sd_rows_i),
+      .rsp_err_valid_i (mem_rsp_valid_i && mem_rsp_err_i),
+      .rsp_err_slot_i  (rsp_err_slot),
+      .rsp_err_k_i     (rsp_err_k),
+      .deny_valid_i    (deny_valid_i),
+      .deny_slot_i     (deny_slot_i),
+      .deny_k_i        (elem_idx_t'(deny_k_i)),
       .req_valid_i     (req_valid_i),
       .req_i           (req),
       .req_ready_o     (req_ready),
@@ -172,7 +187,9 @@ module cvt_lsu_order_formal
       .lid_drop_o      (lid_drop)
   );
 
-  cvt_lsu_order_props u_props (
+  cvt_lsu_order_props #(
+      .Lids(LoadIds)
+  ) u_props (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .instr_valid_i  (instr_valid_i),
@@ -186,7 +203,14 @@ module cvt_lsu_order_formal
       .req_direct_o   (req_direct),
       .mem_req_valid_o(mem_req_valid),
       .mem_req_o      (mem_req),
-      .mem_req_ready_i(mem_req_ready_i)
+      .mem_req_ready_i(mem_req_ready_i),
+      .mem_rsp_valid_i(mem_rsp_valid_i),
+      .mem_rsp_ready_o(1'b1),
+      .mem_rsp_lid_i  (mem_rsp_lid_i),
+      .mem_rsp_err_i  (mem_rsp_err_i),
+      .deny_valid_i   (deny_valid_i),
+      .deny_slot_i    (deny_slot_i),
+      .deny_k_i       (elem_idx_t'(deny_k_i))
   );
 
   // the formal flow starts this register from its declared value, so reset comes first
@@ -224,8 +248,10 @@ module cvt_lsu_order_formal
   logic      [LoadIds-1:0] lid_busy_q;
   logic      [LoadIds-1:0] lid_sent_q;
   tag_t      [LoadIds-1:0] lid_slot_q;
+  elem_idx_t [LoadIds-1:0] lid_k_q;
   tag_mask_t               loads_out;
   logic                    req_held_q;
+  logic                    req_held_direct_q;
   lsu_req_t                req_last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -233,10 +259,13 @@ module cvt_lsu_order_formal
       lid_busy_q <= '0;
       lid_sent_q <= '0;
       lid_slot_q <= '0;
+      lid_k_q <= '0;
       req_held_q <= 1'b0;
+      req_held_direct_q <= 1'b0;
       req_last_q <= '0;
     end else begin
       req_held_q <= req_valid_i && !req_ready;
+      req_held_direct_q <= req_valid_i && !req_ready && req_direct;
       req_last_q <= req;
       for (int l = 0; l < LoadIds; l++) begin
         if ((mem_rsp_valid_i && mem_rsp_lid_i == lid_t'(l)) ||
@@ -250,6 +279,7 @@ module cvt_lsu_order_formal
         if (req_valid_i && req_ready && !req.store && req.lid == lid_t'(l)) begin
           lid_busy_q[l] <= 1'b1;
           lid_slot_q[l] <= req.slot;
+          lid_k_q[l] <= req.first_k;
         end
       end
     end
@@ -257,13 +287,21 @@ module cvt_lsu_order_formal
 
   always_comb begin
     loads_out = '0;
+    rsp_err_slot = '0;
+    rsp_err_k = '0;
     for (int l = 0; l < LoadIds; l++) begin
       if (lid_busy_q[l]) loads_out[lid_slot_q[l]] = 1'b1;
+      if (mem_rsp_lid_i == lid_t'(l)) begin
+        rsp_err_slot = lid_slot_q[l];
+        rsp_err_k = lid_k_q[l];
+      end
     end
   end
 
   // core, issue and load path contracts
   logic commit_older_open;
+  logic req_past_fault;
+  logic held_past_fault;
 
   always_comb begin
     commit_older_open = 1'b0;
@@ -273,6 +311,13 @@ module cvt_lsu_order_formal
         commit_older_open = 1'b1;
       end
     end
+
+    // Issue checks a request against the response errors and its own denies in every cycle
+    // it offers it, except a load that waits at the memory port.
+    req_past_fault = u_props.fault_seen_q[req_slot_i] &&
+        req.first_k >= u_props.fault_seen_k_q[req_slot_i];
+    held_past_fault = u_props.fault_seen_q[req_last_q.slot] &&
+        req_last_q.first_k >= u_props.fault_seen_k_q[req_last_q.slot];
 
     if (!started_q) assume (!rst_ni);
 
@@ -300,12 +345,17 @@ module cvt_lsu_order_formal
                 !(req_valid_i && req_slot_i == rec_tag_i));
       end
 
-      if (req_held_q) assume (req_valid_i && req == req_last_q);
+      if (req_held_q && (req_held_direct_q || !held_past_fault)) begin
+        assume (req_valid_i && req == req_last_q);
+      end
       if (req_valid_i) begin
         assume (slots[req_slot_i].valid && beat_q[req_slot_i] && !rec_q[req_slot_i] &&
                 u_props.ord_seen_q[req_slot_i] && req_store_i == slot_instr[req_slot_i].store);
         if (!req_store_i) assume (32'(req_lid_i) < LoadIds && !lid_busy_q[req_lid_i]);
+        if (!req_held_direct_q) assume (!req_past_fault);
       end
+      // A deny faults the request that issue holds, which it does not offer.
+      if (deny_valid_i) assume (slots[deny_slot_i].valid && !req_valid_i);
 
       for (int s = 0; s < LsuSlots; s++) begin
         if (ld_idle_i[s]) assume (!loads_out[s]);
@@ -319,23 +369,28 @@ module cvt_lsu_order_formal
   // induction helpers, tying the store path's requests and the queue to the checker
   localparam int unsigned Held = 5;
 
-  logic [Held-1:0] held_valid;
-  tag_t [Held-1:0] held_slot;
-  logic [Held-1:0] held_store;
-  lid_t [Held-1:0] held_lid;
-  logic [Held-1:0] held_offered;
-  logic [Held-1:0] held_gone;
-  logic [     2:0] held_count;
-  logic            list_ok;
-  logic            queue_ok;
-  logic            path_ok;
-  logic            lids_ok;
+  logic      [Held-1:0] held_valid;
+  tag_t      [Held-1:0] held_slot;
+  logic      [Held-1:0] held_store;
+  lid_t      [Held-1:0] held_lid;
+  elem_idx_t [Held-1:0] held_k;
+  logic      [Held-1:0] held_cut;
+  logic      [Held-1:0] held_offered;
+  logic      [Held-1:0] held_gone;
+  logic      [     2:0] held_count;
+  logic                 list_ok;
+  logic                 queue_ok;
+  logic                 path_ok;
+  logic                 lids_ok;
+  logic                 cut_ok;
 
   always_comb begin
     held_valid = '0;
     held_slot = '0;
     held_store = '0;
     held_lid = '0;
+    held_k = '0;
+    held_cut = '0;
     held_offered = '0;
     held_count = '0;
     for (int e = 0; e < 3; e++) begin
@@ -343,6 +398,8 @@ module cvt_lsu_order_formal
         held_slot[held_count] = dut_store.out_q[e].slot;
         held_store[held_count] = dut_store.out_q[e].store;
         held_lid[held_count] = dut_store.out_q[e].lid;
+        held_k[held_count] = dut_store.out_q[e].span.first_k;
+        held_cut[held_count] = dut_store.out_cut_q[e];
         held_offered[held_count] = e == 0 && dut_store.out_valid_q[0] && dut_store.out_offered_q;
         held_count = held_count + 3'd1;
       end
@@ -351,17 +408,21 @@ module cvt_lsu_order_formal
       held_slot[held_count] = dut_store.s2_slot_q;
       held_store[held_count] = dut_store.s2_store_q;
       held_lid[held_count] = dut_store.s2_lid_q;
+      held_k[held_count] = dut_store.s2_span_q.first_k;
+      held_cut[held_count] = dut_store.s2_cut_q;
       held_count = held_count + 3'd1;
     end
     if (dut_store.s1_valid_q && dut_store.s1_first_q) begin
       held_slot[held_count] = dut_store.s1_req_q.slot;
       held_store[held_count] = dut_store.s1_req_q.store;
       held_lid[held_count] = dut_store.s1_req_q.lid;
+      held_k[held_count] = dut_store.s1_span_q.first_k;
+      held_cut[held_count] = dut_store.s1_cut_q;
       held_count = held_count + 3'd1;
     end
     for (int i = 0; i < Held; i++) begin
       held_valid[i] = 3'(i) < held_count;
-      held_gone[i]  = slots[held_slot[i]].killed && !held_offered[i];
+      held_gone[i]  = (slots[held_slot[i]].killed || held_cut[i]) && !held_offered[i];
     end
 
     // the checker's list is the store path's, less a run of dropped requests at its head
@@ -376,6 +437,8 @@ module cvt_lsu_order_formal
               u_props.slot_q[u_props.head_q+3'(i-k)] == held_slot[i] &&
               u_props.store_q[u_props.head_q+3'(i-k)] == held_store[i] &&
               (held_store[i] || u_props.lid_q[u_props.head_q+3'(i-k)] == held_lid[i]) &&
+              u_props.first_k_q[u_props.head_q+3'(i-k)] == held_k[i] &&
+              u_props.cut_q[u_props.head_q+3'(i-k)] == held_cut[i] &&
               !u_props.stale_q[u_props.head_q+3'(i-k)] &&
               u_props.offered_q[u_props.head_q+3'(i-k)] == held_offered[i] &&
               u_props.dead_now[u_props.head_q+3'(i-k)] == held_gone[i];
@@ -422,14 +485,26 @@ module cvt_lsu_order_formal
       if (dut_store.s2_valid_q && !dut_store.s2_last_q) begin
         path_ok = path_ok && dut_store.s2_slot_q == dut_store.s1_req_q.slot &&
             dut_store.s2_store_q == dut_store.s1_req_q.store &&
-            dut_store.s2_lid_q == dut_store.s1_req_q.lid;
+            dut_store.s2_lid_q == dut_store.s1_req_q.lid &&
+            dut_store.s2_span_q.first_k == dut_store.s1_span_q.first_k &&
+            dut_store.s2_cut_q == dut_store.s1_cut_q;
       end
       if (dut_store.out_open_q != '0) begin
         path_ok = path_ok &&
             dut_store.out_q[dut_store.out_count-2'd1].slot == dut_store.s1_req_q.slot &&
             dut_store.out_q[dut_store.out_count-2'd1].store == dut_store.s1_req_q.store &&
-            dut_store.out_q[dut_store.out_count-2'd1].lid == dut_store.s1_req_q.lid;
+            dut_store.out_q[dut_store.out_count-2'd1].lid == dut_store.s1_req_q.lid &&
+            dut_store.out_q[dut_store.out_count-2'd1].span.first_k ==
+            dut_store.s1_span_q.first_k &&
+            dut_store.out_cut_q[dut_store.out_count-2'd1] == dut_store.s1_cut_q;
       end
+    end
+    // and a later pass joins the open entry of its own request
+    if (dut_store.s2_valid_q && !dut_store.s2_first_q) begin
+      path_ok = path_ok &&
+          dut_store.out_q[dut_store.out_count-2'd1].slot == dut_store.s2_slot_q &&
+          dut_store.out_q[dut_store.out_count-2'd1].span.first_k == dut_store.s2_span_q.first_k &&
+          dut_store.out_cut_q[dut_store.out_count-2'd1] == dut_store.s2_cut_q;
     end
 
     lids_ok = 1'b1;
@@ -440,7 +515,8 @@ module cvt_lsu_order_formal
             held_store[i] == slot_instr[held_slot[i]].store;
         if (!held_store[i]) begin
           lids_ok = lids_ok && 32'(held_lid[i]) < LoadIds && lid_busy_q[held_lid[i]] &&
-              !lid_sent_q[held_lid[i]] && lid_slot_q[held_lid[i]] == held_slot[i];
+              !lid_sent_q[held_lid[i]] && lid_slot_q[held_lid[i]] == held_slot[i] &&
+              lid_k_q[held_lid[i]] == held_k[i];
           for (int j = 0; j < Held; j++) begin
             if (j != i && held_valid[j] && !held_store[j]) begin
               lids_ok = lids_ok && held_lid[j] != held_lid[i];
@@ -450,7 +526,20 @@ module cvt_lsu_order_formal
       end
     end
     for (int l = 0; l < LoadIds; l++) begin
-      lids_ok = lids_ok && (!lid_sent_q[l] || lid_busy_q[l]);
+      lids_ok = lids_ok && (!lid_sent_q[l] || (lid_busy_q[l] &&
+          u_props.sent_slot_q[l] == lid_slot_q[l] && u_props.sent_k_q[l] == lid_k_q[l]));
+    end
+
+    // every request in the checker's list at or above a fault of its slot is cut
+    cut_ok = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      logic [2:0] e;
+      e = u_props.head_q + 3'(i);
+      if (4'(i) < u_props.count_q && !u_props.stale_q[e] &&
+          u_props.fault_seen_q[u_props.slot_q[e]] &&
+          u_props.first_k_q[e] >= u_props.fault_seen_k_q[u_props.slot_q[e]]) begin
+        cut_ok = cut_ok && u_props.cut_q[e];
+      end
     end
   end
 
@@ -462,6 +551,8 @@ module cvt_lsu_order_formal
   assert property (@(posedge clk_i) !rst_ni || path_ok);
   lids_a :
   assert property (@(posedge clk_i) !rst_ni || lids_ok);
+  cut_a :
+  assert property (@(posedge clk_i) !rst_ni || cut_ok);
 
   // cases the environment must reach
   tag_mask_t used_q;
@@ -500,6 +591,16 @@ module cvt_lsu_order_formal
   reused_c :
   cover property (@(posedge clk_i) rst_ni && mem_req_valid && mem_req_ready_i &&
       u_props.owner_found && reused_q[u_props.slot_q[u_props.owner]]);
+  cut_drop_c :
+  cover property (@(posedge clk_i) rst_ni && lid_drop_valid &&
+      !slots[dut_store.out_q[0].slot].killed);
+  deny_drop_c :
+  cover property (@(posedge clk_i) rst_ni && dut_store.out_drop && dut_store.out_q[0].store);
+  deny_trim_c :
+  cover property (@(posedge clk_i) rst_ni && (dut_store.out_trim & dut_store.out_valid_q) != '0);
+  cut_offered_c :
+  cover property (@(posedge clk_i) rst_ni && mem_req_valid && !mem_req_ready_i &&
+      dut_store.out_valid_q[0] && dut_store.out_offered_q && dut_store.out_cut_q[0]);
 
   // outputs that no property reads
   logic unused;

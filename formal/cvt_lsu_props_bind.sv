@@ -57,7 +57,14 @@ bind cvt_lsu_top cvt_lsu_order_props u_order_props (
     .req_direct_o   (req_direct),
     .mem_req_valid_o(mem_req_valid_o),
     .mem_req_o      (mem_req_o),
-    .mem_req_ready_i(mem_req_ready_i)
+    .mem_req_ready_i(mem_req_ready_i),
+    .mem_rsp_valid_i(mem_rsp_valid_i),
+    .mem_rsp_ready_o(mem_rsp_ready_o),
+    .mem_rsp_lid_i  (mem_rsp_i.lid),
+    .mem_rsp_err_i  (mem_rsp_i.err),
+    .deny_valid_i   (deny_valid),
+    .deny_slot_i    (deny_slot),
+    .deny_k_i       (deny_k)
 );
 
 bind cvt_lsu_top cvt_lsu_commit_props u_commit_props (

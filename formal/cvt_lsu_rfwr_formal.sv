@@ -112,6 +112,11 @@ module cvt_lsu_rfwr_formal
   logic                        ld_fault_valid;
   lsu_fault_t                  ld_fault;
   tag_mask_t                   ld_idle;
+  logic                        rsp_err_valid;
+  tag_t                        rsp_err_slot;
+  elem_idx_t                   rsp_err_k;
+  tag_mask_t                   err_limit_valid;
+  elem_idx_t    [LsuSlots-1:0] err_limit_k;
 
   // narrow fields, the rest held at zero
   always_comb begin
@@ -213,41 +218,46 @@ module cvt_lsu_rfwr_formal
   cvt_lsu_load #(
       .Cfg(Cfg)
   ) dut_load (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .alloc_valid_i   (alloc_valid),
-      .alloc_slot_i    (alloc_slot),
-      .head_i          (head),
-      .slot_i          (slots),
-      .slot_instr_i    (slot_instr),
-      .mask_i          (mask),
-      .mask_valid_i    (mask_valid_i),
-      .mem_rsp_valid_i (mem_rsp_valid_i),
-      .mem_rsp_i       (mem_rsp),
-      .mem_rsp_ready_o (mem_rsp_ready),
-      .lid_wr_valid_i  (lid_wr_valid_i),
-      .lid_wr_i        (lid_wr),
-      .lid_free_o      (lid_free),
-      .seg_credit_ret_o(seg_credit_ret),
-      .rows_closed_i   (rows_closed_q),
-      .lid_drop_valid_i(lid_drop_valid_i),
-      .lid_drop_i      (lid_drop_i),
-      .limit_valid_i   (limit_valid_i),
-      .limit_k_i       (limit_k),
-      .buf_wr_en_o     (buf_wr_en),
-      .buf_wr_slot_o   (buf_wr_slot),
-      .buf_wr_data_o   (buf_wr_data),
-      .buf_wr_be_o     (buf_wr_be),
-      .buf_rd_en_o     (buf_rd_en),
-      .buf_rd_slot_o   (buf_rd_slot),
-      .buf_rd_row_o    (buf_rd_row),
-      .buf_rd_data_i   ('0),
-      .rfwr_valid_o    (rfwr_valid),
-      .rfwr_o          (rfwr),
-      .rfwr_ready_i    (rfwr_ready_i),
-      .ld_fault_valid_o(ld_fault_valid),
-      .ld_fault_o      (ld_fault),
-      .ld_idle_o       (ld_idle)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .alloc_valid_i    (alloc_valid),
+      .alloc_slot_i     (alloc_slot),
+      .head_i           (head),
+      .slot_i           (slots),
+      .slot_instr_i     (slot_instr),
+      .mask_i           (mask),
+      .mask_valid_i     (mask_valid_i),
+      .mem_rsp_valid_i  (mem_rsp_valid_i),
+      .mem_rsp_i        (mem_rsp),
+      .mem_rsp_ready_o  (mem_rsp_ready),
+      .lid_wr_valid_i   (lid_wr_valid_i),
+      .lid_wr_i         (lid_wr),
+      .lid_free_o       (lid_free),
+      .seg_credit_ret_o (seg_credit_ret),
+      .rows_closed_i    (rows_closed_q),
+      .lid_drop_valid_i (lid_drop_valid_i),
+      .lid_drop_i       (lid_drop_i),
+      .limit_valid_i    (limit_valid_i),
+      .limit_k_i        (limit_k),
+      .buf_wr_en_o      (buf_wr_en),
+      .buf_wr_slot_o    (buf_wr_slot),
+      .buf_wr_data_o    (buf_wr_data),
+      .buf_wr_be_o      (buf_wr_be),
+      .buf_rd_en_o      (buf_rd_en),
+      .buf_rd_slot_o    (buf_rd_slot),
+      .buf_rd_row_o     (buf_rd_row),
+      .buf_rd_data_i    ('0),
+      .rfwr_valid_o     (rfwr_valid),
+      .rfwr_o           (rfwr),
+      .rfwr_ready_i     (rfwr_ready_i),
+      .ld_fault_valid_o (ld_fault_valid),
+      .ld_fault_o       (ld_fault),
+      .ld_idle_o        (ld_idle),
+      .rsp_err_valid_o  (rsp_err_valid),
+      .rsp_err_slot_o   (rsp_err_slot),
+      .rsp_err_k_o      (rsp_err_k),
+      .err_limit_valid_o(err_limit_valid),
+      .err_limit_k_o    (err_limit_k)
   );
 
   if (FaultRule) begin : g_fault
@@ -340,6 +350,7 @@ module cvt_lsu_rfwr_formal
   logic         [LoadIds-1:0] lid_used_q;
   logic         [LoadIds-1:0] lid_answered_q;
   tag_t         [LoadIds-1:0] lid_slot_q;
+  elem_idx_t    [LoadIds-1:0] lid_k_q;
   logic         [        2:0] credit_q;
   logic                       rsp_held_q;
   lsu_mem_rsp_t               rsp_last_q;
@@ -349,6 +360,7 @@ module cvt_lsu_rfwr_formal
       lid_used_q <= '0;
       lid_answered_q <= '0;
       lid_slot_q <= '0;
+      lid_k_q <= '0;
       credit_q <= 3'(RspLines);
       rsp_held_q <= 1'b0;
       rsp_last_q <= '0;
@@ -368,6 +380,7 @@ module cvt_lsu_rfwr_formal
           lid_used_q[l] <= 1'b1;
           lid_answered_q[l] <= 1'b0;
           lid_slot_q[l] <= lid_wr_slot_i;
+          lid_k_q[l] <= lid_wr.first_k;
         end
       end
     end
@@ -429,10 +442,13 @@ module cvt_lsu_rfwr_formal
           assume (credit_q != '0 && slot_instr[lid_wr_slot_i].nf != '0);
         end
       end
-      // The store path drops a load only while it is killed and not yet sent.
+      // The store path drops a load only while it is not yet sent, and killed or at or above
+      // a response error of its slot.
       if (lid_drop_valid_i) begin
         assume (32'(lid_drop_i) < LoadIds && lid_used_q[lid_drop_i] && !lid_answered_q[lid_drop_i] &&
-                slots[lid_slot_q[lid_drop_i]].killed &&
+                (slots[lid_slot_q[lid_drop_i]].killed ||
+                 (err_limit_valid[lid_slot_q[lid_drop_i]] &&
+                  lid_k_q[lid_drop_i] >= err_limit_k[lid_slot_q[lid_drop_i]])) &&
                 !(mem_rsp_valid_i && mem_rsp_lid_i == lid_drop_i) &&
                 !(lid_wr_valid_i && lid_wr_lid_i == lid_drop_i));
       end
@@ -512,6 +528,9 @@ module cvt_lsu_rfwr_formal
       !slots[rfwr.tag].fault);
   rfwr_error_c :
   cover property (@(posedge clk_i) rst_ni && rfwr_valid && dut_load.err_valid_q[rfwr.tag]);
+  cut_drop_c :
+  cover property (@(posedge clk_i) rst_ni && lid_drop_valid_i &&
+      !slots[lid_slot_q[lid_drop_i]].killed);
   load_cpl_c :
   cover property (@(posedge clk_i) rst_ni && cpl_valid && cpl_ready_i &&
       !slot_instr[cpl.tag].store);
@@ -520,6 +539,6 @@ module cvt_lsu_rfwr_formal
   logic unused;
   assign unused = ^{ord_pending, free_valid, free_slot, tval_req_valid, tval_req_slot,
                     tval_req_vreg, buf_wr_en, buf_wr_slot, buf_wr_data, buf_wr_be, buf_rd_en,
-                    buf_rd_slot, buf_rd_row, rfwr, cpl};
+                    buf_rd_slot, buf_rd_row, rfwr, cpl, rsp_err_valid, rsp_err_slot, rsp_err_k};
 
 endmodule
