@@ -367,7 +367,9 @@ field, or per segment when the segment lies in one line, with one part per
 field or field part. A field or segment that crosses a line takes two
 requests, the lower line first. For unordered indexed forms, consecutive
 fields in one line are coalesced into one request of up to ``Cfg.coalesce``
-parts, whatever their offsets. Ordered indexed forms are never coalesced.
+parts, whatever their offsets. A field that crosses into the next line is
+never coalesced behind other fields, so its first part is alone in its
+request. Ordered indexed forms are never coalesced.
 
 .. list-table:: Request between issue, store path and load path (``lsu_req_t``)
    :header-rows: 1
@@ -444,14 +446,23 @@ the field's first byte, and ``tval_valid`` clear, and the slot stops. A
 denied request of several parts is replayed from I1 one part at a time in
 field order. The parts below the first denied one are sent and the first
 denied part faults. Replay costs a cycle per part and is rare, because PMP
-regions are normally much larger than a line. No request carries a byte of a
-field at or above the lowest fault known in the cycle before it is first
-offered at the memory port or taken by the store path. A fault reported in
-the cycle a load request leaves (a response error or a translation record of
-the same instruction) can therefore be below the request. Such a request is
-sent, and its data is never written to a register, because register writes
-cut their byte enables at the lowest fault, as for any load that runs ahead
-of a fault.
+regions are normally much larger than a line. A single-part deny is also
+given to the store path on ``deny_*`` in the cycle it is found.
+
+I2 compares each request with the queue's fault of its slot, with its own
+squash and deny limits, and with the load path's lowest response error of
+the slot (``err_limit_*``). The load path registers that error at the end
+of the cycle in which the response is taken, a cycle or more before the
+queue's fault shows it, so a response error cuts the requests in I2 from the
+next cycle. No request
+carries a byte of a field at or above the lowest fault known in the cycle
+before it is first offered at the memory port or taken by the store path,
+and the store path cuts the requests it holds at the faults found later. A
+fault reported in the cycle a load request leaves (a response error or a
+translation record of the same instruction) can therefore be below the
+request. Such a request is sent, and its data is never written to a
+register, because register writes cut their byte enables at the lowest
+fault, as for any load that runs ahead of a fault.
 
 Load identifiers and response credits
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -486,6 +497,31 @@ high from the cycle after a request of slot s leaves issue until the cycle
 after it is taken at the memory port, and is computed from registered state
 only.
 
+A fault found after a request has left issue can still lie at or below one
+that the store path holds. Requests leave issue in program order and in field
+order, so two cases remain:
+
+* A response error lies at or below the first field of every load of its
+  slot that the path holds.
+* A deny of the second part of field k lies above the first field of the
+  request that holds the first part of field k, which is its last field.
+
+The load path gives every response with ``err`` on ``rsp_err_*`` in the cycle
+it is taken, with the slot and ``first_k`` of the request from the identifier
+table, and issue gives every single-part deny on ``deny_*``. The request
+stage, the pack stage and each output queue entry keep the first and last
+field of their request and the line offset where the last field starts. In
+the cycle a fault is found, each of them compares it with these fields and
+registers the result, so the memory request valid sees no new compare. A
+fault at or below the first field sets the cut bit, and the cut request is
+dropped at the head of the output queue as a killed load is, with its
+identifier on ``lid_drop_*`` when it is a load, and is never passed on from
+the pack stage. A deny above the first field clears the enables of the last
+field from its line offset up, and the request is sent with the bytes below
+the fault. Coalesced requests carry no crossing field behind other fields,
+so the cleared bytes belong to that field alone. A request that is already
+offered at the memory port stays offered unchanged until it is taken.
+
 A store that waits for its rows waits in the request stage, which holds one
 request, so the requests behind it wait in I2, where a kill drops them in the
 cycle after it. Killed loads that already passed the request stage are
@@ -495,7 +531,9 @@ request behind them belongs to an instruction accepted after the kill, which
 reaches the store path at least 12 cycles later, so it can meet them only
 when the memory port has held an older request for that long, and then
 waits at most one cycle for each of them (five at most, in the request
-stage, the pack stage and the three queue entries).
+stage, the pack stage and the three queue entries). A live request behind
+cut requests waits in the same way, one cycle for each, which is no longer
+than it would wait for them to be sent.
 
 Load path
 ---------
@@ -513,7 +551,10 @@ unpack.
 Only enabled bytes are written, through per-bank byte enables. Responses of
 killed slots are dropped. A response with ``err`` set is reported on
 ``ld_fault_*`` with cause 5 at ``first_k`` and ``first_part2`` of the
-request.
+request once it leaves the response queue. In the cycle it is taken, its
+identifier is also looked up on its own, the slot and ``first_k`` go to the
+store path on ``rsp_err_*``, and the lowest such field of each slot is
+registered and given to issue on ``err_limit_*``.
 
 The response port has a two-entry queue behind a registered ready. A
 response that finds the queue empty goes to the unpack in the cycle it is
@@ -545,12 +586,11 @@ k = i × NF + f, so a segment form is cut by segment in each field's rows).
 That fault is the lowest of three limits: the queue's ``slot_o[s].fault_k``,
 issue's ``iss_limit_k_o[s]`` (squashed lanes, a PMP deny, the faults issue
 knows, and so every lane of a Flush record), and the load path's own
-lowest response error of the slot. The load path keeps that error itself
-because the row count falls in the cycle after the error response is
-dropped, one cycle before the queue's fault shows it. The limit L is turned
-into a segment bound per field, segment L div NF plus one for fields below
-L mod NF, and registered, so the enables formed in the offer cycle use the
-limit that was visible in the read cycle. A byte of a field at or above the
+lowest response error of the slot (``err_limit_*``). The load path keeps
+that error itself because the row count can fall before the queue's fault
+shows it. The limit L is turned into a segment bound per field, segment
+L div NF plus one for fields below L mod NF, and registered, so the enables
+formed in the offer cycle use the limit that was visible in the read cycle. A byte of a field at or above the
 limit keeps its old value in the register file, whatever the data buffer
 row holds there, which may be data of an earlier instruction. A row with no
 enabled byte is dropped. Each row is written at most once, and nothing new
@@ -721,6 +761,9 @@ Interfaces between units
      - translation record passed on once issue is done with the slot
    * - ``iss_fault_valid_o``, ``iss_fault_o``
      - PMP deny (``tval_valid`` clear)
+   * - ``deny_valid_o``, ``deny_slot_o``, ``deny_k_o``
+     - the same deny in the cycle it is found, one cycle ahead of
+       ``iss_fault_valid_o``, for the store path
    * - ``iss_limit_valid_o[s]``, ``iss_limit_k_o[s]``
      - lowest field of slot s that issue will never send, registered
    * - ``pmp_valid_o``, ``pmp_o``
@@ -738,7 +781,7 @@ Interfaces between units
    * - ``st_busy_o[s]``
      - a request of slot s is held in the store path
    * - ``lid_drop_valid_o``, ``lid_drop_o``
-     - an unsent load of a killed slot was dropped
+     - an unsent load of a killed slot, or one cut by a fault, was dropped
    * - ``buf_rd_en_o``, ``buf_rd_slot_o`` (store path)
      - one read per bank for store data
    * - ``lid_free_o``
@@ -751,6 +794,12 @@ Interfaces between units
      - one read for a register write
    * - ``ld_fault_valid_o``, ``ld_fault_o``
      - response error (``tval_valid`` clear)
+   * - ``rsp_err_valid_o``, ``rsp_err_slot_o``, ``rsp_err_k_o``
+     - a response with ``err`` is taken in this cycle, with the slot and
+       ``first_k`` of its request
+   * - ``err_limit_valid_o[s]``, ``err_limit_k_o[s]``
+     - lowest ``first_k`` of a response error of slot s, registered from the
+       cycle after the response is taken and cleared at allocation
    * - ``ld_idle_o[s]``
      - nothing of slot s outstanding or still to be written after this
        cycle
