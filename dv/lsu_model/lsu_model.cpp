@@ -349,4 +349,12 @@ void apply_store(const Plan &p, Memory &mem) {
   }
 }
 
+OperandNeeds operand_needs(const Instr &in) {
+  OperandNeeds n;
+  n.mask = in.masked;
+  n.data_rows = in.store ? in.rows() : 0;
+  n.index_regs = in.indexed() ? 1u << in.idx_emul : 0;
+  return n;
+}
+
 }  // namespace lsum

@@ -216,6 +216,14 @@ unsigned response_rows(const Plan &p, uint64_t line, uint64_t be);
 // store effect on memory in program order
 void apply_store(const Plan &p, Memory &mem);
 
+// registers that an instruction must request at the operand port, unless it is killed first
+struct OperandNeeds {
+  bool mask = false;
+  unsigned data_rows = 0;
+  unsigned index_regs = 0;
+};
+OperandNeeds operand_needs(const Instr &in);
+
 uint64_t vpn(uint64_t va);
 
 }  // namespace lsum

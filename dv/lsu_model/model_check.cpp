@@ -3,6 +3,7 @@
 #include <string>
 
 #include "lsu_model.h"
+#include "lsu_rules.h"
 
 using namespace lsum;
 
@@ -223,6 +224,81 @@ void dirty_pages() {
          "dirty: nothing at or above a wrapping field");
 }
 
+// the port rules on hand-made transfers
+void port_rules() {
+  Env env = flat();
+  env.error_lines.insert(0x800c0 / 64);
+  Operands ops;
+  Instr in;
+  in.eew = 1;
+  in.emul = 3;
+  in.evl = 256;
+  in.base = 0x10000;
+  std::vector<std::string> seen;
+  PortRules rules;
+  rules.fail = [&](const std::string &m) { seen.push_back(m); };
+
+  // eight lines, each answered in the cycle after it is taken, the fourth with an error
+  rules.accept(1, 0, plan(in, ops, env), "load");
+  for (unsigned n = 0; n < 8; ++n) {
+    if (n >= 1) rules.memory_response(10 + n, n - 1, n == 4);
+    rules.memory_offer(10 + n, false, 0x80000 / 64 + n, ~0ull);
+    rules.memory_taken(false, n);
+  }
+  expect(rules.late_requests() == 3 && seen.size() == 3, "rules: lines 5 to 7 follow the error on line 3");
+  expect(!seen.empty() && seen.front().find("fields 160 to 191") != std::string::npos &&
+             seen.front().find("field 96 reported in cycle 14") != std::string::npos,
+         "rules: the first late request names its fields and the error");
+
+  // a PMP deny of one part forbids higher fields from the cycle of the answer
+  seen.clear();
+  rules.reset();
+  Instr st = in;
+  st.form = Form::Strided;
+  st.eew = 3;
+  st.emul = 0;
+  st.evl = 4;
+  st.stride = 0x100;
+  rules.accept(1, 0, plan(st, ops, env), "strided load");
+  rules.memory_offer(5, false, 0x80000 / 64, 0xff);
+  rules.memory_taken(false, 0);
+  rules.pmp_denied(6, 0x80100, 8, false);
+  rules.memory_offer(6, false, 0x80200 / 64, 0xff);
+  expect(seen.size() == 1, "rules: a request in the cycle of a PMP deny below it");
+  rules.pmp_denied(7, 0x80300, 8, true);
+  rules.memory_taken(false, 1);
+  expect(seen.size() == 1, "rules: a store's deny leaves a load alone");
+
+  // a store whose rows stop at row 1, then a new instruction on its tag
+  seen.clear();
+  rules.reset();
+  Instr seg;
+  seg.store = true;
+  seg.nf = 6;
+  seg.emul = 0;
+  seg.masked = true;
+  seg.evl = 2;
+  rules.accept(1, 0, plan(seg, ops, env), "store");
+  rules.operand_taken(0, 0, 0);
+  rules.operand_taken(0, 2, 0);
+  rules.operand_taken(0, 2, 2);
+  for (unsigned n = 0; n < 3; ++n) rules.operand_answered();
+  rules.completion_offered(20, 0);
+  rules.accept(30, 0, plan(in, ops, env), "next");
+  expect(seen.size() == 2 && seen[0].find("row 2 of store requested before store data row 1") != std::string::npos &&
+             seen[1].find("requested 2 of its 6 store data rows") != std::string::npos,
+         "rules: rows out of order and a tag given before the last row");
+
+  // a killed store owes nothing, but its outstanding data holds the tag
+  seen.clear();
+  rules.accept(40, 1, plan(seg, ops, env), "killed store");
+  rules.operand_taken(1, 0, 0);
+  rules.kill(42, 1);
+  rules.accept(43, 1, plan(in, ops, env), "after kill");
+  expect(seen.size() == 1 && seen[0].find("1 operand registers") != std::string::npos,
+         "rules: a tag given while a killed store's mask is outstanding");
+}
+
 }  // namespace
 
 int main() {
@@ -235,6 +311,7 @@ int main() {
   response_error();
   load_bytes();
   dirty_pages();
+  port_rules();
   std::printf("%s model_check\n", failures ? "FAIL" : "PASS");
   return failures ? 1 : 0;
 }
