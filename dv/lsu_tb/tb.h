@@ -14,6 +14,7 @@
 #include <vector>
 
 #include "lsu_model.h"
+#include "lsu_rules.h"
 
 class Vlsu_tb_top;
 class VerilatedContext;
@@ -121,6 +122,7 @@ struct VecOp {
   // operand requests
   bool mask_asked = false;
   unsigned data_asked = 0;
+  std::array<uint64_t, lsum::kGroupRegs> data_cycle{};  // transfer of each store data row request
   unsigned index_next = 0;
   unsigned index_refetches = 0;
   uint64_t refetch_cycle = 0;
@@ -198,8 +200,9 @@ class Harness {
 
   void fail(const std::string &msg);
   void fail_data(const std::string &msg);
+  void fail_rule(const std::string &msg);
   bool failed() const { return !errors_.empty(); }
-  bool passed() const { return errors_.empty() && data_errors_.empty(); }
+  bool passed() const { return errors_.empty() && data_errors_.empty() && rule_errors_.empty(); }
   uint64_t memory(uint64_t pa) const;
   void poke(uint64_t pa, uint8_t v);
   const std::vector<std::unique_ptr<VecOp>> &vec_ops() const { return vecs_; }
@@ -221,6 +224,7 @@ class Harness {
     uint64_t line = 0;
     uint64_t be = 0;
     unsigned lid = 0;
+    uint64_t offered = 0;  // first offer of a request
   };
   bool log_memory = false;
   std::vector<MemEvent> mem_log;
@@ -295,6 +299,7 @@ class Harness {
   std::unique_ptr<Vlsu_tb_top> dut_;
   std::vector<std::string> errors_;
   std::vector<std::string> data_errors_;
+  std::vector<std::string> rule_errors_;
   bool in_reset_ = true;
   bool started_ = false;
   bool trace_ = false;
@@ -345,6 +350,9 @@ class Harness {
   Load rsp_;
   bool pmp_pending_ = false;
   bool pmp_deny_next_ = false;
+  uint64_t pmp_pa_ = 0;
+  unsigned pmp_count_ = 0;
+  bool pmp_store_ = false;
   bool mem_req_prev_valid_ = false;
   bool mem_req_prev_taken_ = true;
 
@@ -361,6 +369,7 @@ class Harness {
   Held held_cpl_, held_opreq_, held_rfwr_, held_elem_, held_mem_;
   uint64_t progress_ = 0;
   std::map<std::string, uint64_t> covers_;
+  lsum::PortRules rules_;
 };
 
 const std::vector<std::string> &cover_points();

@@ -134,6 +134,7 @@ Harness::Harness(const std::string &test_name, uint64_t seed)
   ctxp_->randSeed(int(seed % 1000003) + 1);
   ctxp_->fatalOnError(false);
   trace_ = std::getenv("LSU_TB_TRACE") != nullptr;
+  rules_.fail = [this](const std::string &msg) { fail_rule(msg); };
   dut_ = std::make_unique<Vlsu_tb_top>(ctxp_.get(), "tb");
   if (sizeof(dut_->result_pa_i) != 8 * kPaW / 8 || sizeof(dut_->elem_idx_o) != 12)
     fail("port widths differ from the ones the testbench packs");
@@ -152,15 +153,25 @@ Harness::Harness(const std::string &test_name, uint64_t seed)
 Harness::~Harness() { dut_->final(); }
 
 void Harness::fail(const std::string &msg) {
-  if (errors_.size() + data_errors_.size() < 20) std::printf("cycle %" PRIu64 ": %s\n", cycle, msg.c_str());
+  if (errors_.size() + data_errors_.size() + rule_errors_.size() < 20)
+    std::printf("cycle %" PRIu64 ": %s\n", cycle, msg.c_str());
   errors_.push_back(msg);
 }
 
 // A wrong register byte does not stop the run, because the harness keeps its own copy of
 // each destination group, and the run still reaches the cover points behind it.
 void Harness::fail_data(const std::string &msg) {
-  if (errors_.size() + data_errors_.size() < 20) std::printf("cycle %" PRIu64 ": %s\n", cycle, msg.c_str());
+  if (errors_.size() + data_errors_.size() + rule_errors_.size() < 20)
+    std::printf("cycle %" PRIu64 ": %s\n", cycle, msg.c_str());
   data_errors_.push_back(msg);
+}
+
+// A broken memory or operand port rule does not stop the run either, because the port rules
+// keep their own state, and the rest of the run shows how far the fault reaches.
+void Harness::fail_rule(const std::string &msg) {
+  if (errors_.size() + data_errors_.size() + rule_errors_.size() < 20)
+    std::printf("cycle %" PRIu64 ": %s\n", cycle, msg.c_str());
+  rule_errors_.push_back(msg);
 }
 
 uint64_t Harness::memory(uint64_t pa) const {
@@ -289,6 +300,7 @@ void Harness::reset(unsigned cycles) {
   op_due_ = 0;
   held_cpl_ = held_opreq_ = held_rfwr_ = held_elem_ = held_mem_ = Held();
   mem_req_prev_valid_ = false;
+  rules_.reset();
 
   trace(format("reset for %u cycles", cycles));
   in_reset_ = true;
@@ -381,6 +393,7 @@ bool Harness::finish() {
     dump();
   }
   run(20);
+  rules_.finish();
 
   // memory as a whole
   unsigned bad = 0;
@@ -402,6 +415,7 @@ bool Harness::finish() {
               " line reads, %" PRIu64 " kills, %" PRIu64 " flushed\n",
               name.c_str(), cycle, vecs_.size(), scalars_.size(), mem_writes, mem_reads, kills, flushes);
   if (!data_errors_.empty()) std::printf("%s: %zu register write checks failed\n", name.c_str(), data_errors_.size());
+  if (!rule_errors_.empty()) std::printf("%s: %zu port rule checks failed\n", name.c_str(), rule_errors_.size());
   return passed();
 }
 
@@ -806,6 +820,7 @@ void Harness::apply_kill(VecOp *op) {
     if (v && v->in_flight() && v->accept_cycle < cycle) {
       v->killed = true;
       v->kill_cycle = cycle;
+      rules_.kill(cycle, unsigned(v->tag));
       cover(v->first_offered ? "kill_after_beat" : "kill_before_beat");
       if (held_elem_.valid && owner_[dut_->elem_tag_o] == v) cover("kill_held_beat");
     }
@@ -883,6 +898,7 @@ void Harness::update(const Sample &s) {
     offer_->tag = int(s.instr_tag);
     offer_->accept_cycle = cycle;
     owner_[s.instr_tag] = offer_;
+    rules_.accept(cycle, s.instr_tag, offer_->plan, format("instruction %u (%s)", offer_->id, offer_->in.text().c_str()));
     if ((ord_clear_ >> s.instr_tag) & 1) {
       offer_->ord_seen = true;
       offer_->ord_seen_cycle = cycle;
@@ -967,6 +983,7 @@ void Harness::update(const Sample &s) {
                  op->xfault ? format(" fault at %u", op->xk).c_str() : ""));
     op->rec_sent = true;
     op->rec_cycle = cycle;
+    if (op->xfault && !op->xflushed) rules_.translation_fault(cycle, unsigned(op->tag), op->xk);
     xorder_.pop_front();
     record_op_ = nullptr;
     if (window_open_ && window_trap_ == op) window_open_ = false;
@@ -978,7 +995,9 @@ void Harness::update(const Sample &s) {
     VecOp *op = owner_[s.opreq_tag];
     if (held_opreq_.since == cycle && op && op->killed && op->kill_cycle < cycle)
       fail(format("operand request of killed instruction %u", op->id));
+    if (held_opreq_.since == cycle) rules_.operand_offer(cycle, s.opreq_tag, s.opreq_kind, s.opreq_vreg);
     if (s.opreq_ready) {
+      rules_.operand_taken(s.opreq_tag, s.opreq_kind, s.opreq_vreg);
       operand_request(s);
       moved = true;
     }
@@ -986,6 +1005,7 @@ void Harness::update(const Sample &s) {
   if (dut_->opdata_valid_i && s.opdata_ready) {
     opq_.front().op->operand_cycle = cycle;
     opq_.pop_front();
+    rules_.operand_answered();
     moved = true;
   }
 
@@ -1006,12 +1026,15 @@ void Harness::update(const Sample &s) {
     moved = true;
   }
 
-  // data cache
+  // data cache, with the PMP answer of this cycle first
+  if (pmp_pending_ && pmp_deny_next_) rules_.pmp_denied(cycle, pmp_pa_, pmp_count_, pmp_store_);
   if (s.mem_req_valid) {
     bool fresh = held_mem_.since == cycle;
+    if (fresh) rules_.memory_offer(cycle, s.mem_store, s.mem_line, s.mem_be);
     if (s.mem_req_ready) {
+      rules_.memory_taken(s.mem_store, s.mem_lid);
       mem_request(s, fresh);
-      if (log_memory && !s.mem_store) mem_log.push_back({cycle, false, false, s.mem_line, s.mem_be, s.mem_lid});
+      if (log_memory && !s.mem_store) mem_log.push_back({cycle, false, false, s.mem_line, s.mem_be, s.mem_lid, held_mem_.since});
       moved = true;
     } else if (fresh) {
       mem_request(s, true);
@@ -1020,7 +1043,7 @@ void Harness::update(const Sample &s) {
   }
   if (rsp_valid_ && s.mem_rsp_ready) {
     trace(format("response lid %u%s", rsp_.lid, rsp_.err ? " error" : ""));
-    if (log_memory) mem_log.push_back({cycle, true, rsp_.err, rsp_.line, rsp_.be, rsp_.lid});
+    if (log_memory) mem_log.push_back({cycle, true, rsp_.err, rsp_.line, rsp_.be, rsp_.lid, cycle});
 
     // the cycle in which a load learns of its reported response error, and of each row's
     // responses. A line that two loads read alike counts for both.
@@ -1033,6 +1056,7 @@ void Harness::update(const Sample &s) {
       uint64_t pa = v->plan.field(v->plan.fault.k)->parts[v->plan.fault.part].pa;
       if (pa / 64 == rsp_.line && ((rsp_.be >> (pa % 64)) & 1)) v->error_cycle = cycle;
     }
+    rules_.memory_response(cycle, rsp_.lid, rsp_.err);
     rsp_valid_ = false;
     ++mem_responses;
     moved = true;
@@ -1044,6 +1068,9 @@ void Harness::update(const Sample &s) {
     if (s.pmp_count < 1 || s.pmp_count > 64 || (s.pmp_pa % 64) + s.pmp_count > 64)
       fail(format("PMP check of %u bytes at 0x%" PRIx64 " leaves one line", s.pmp_count, s.pmp_pa));
     pmp_deny_next_ = env.denied(s.pmp_pa, s.pmp_count);
+    pmp_pa_ = s.pmp_pa;
+    pmp_count_ = s.pmp_count;
+    pmp_store_ = s.pmp_store;
     trace(format("pmp %" PRIx64 " + %u%s", s.pmp_pa, s.pmp_count, pmp_deny_next_ ? " denied" : ""));
   }
 
@@ -1242,6 +1269,7 @@ void Harness::operand_request(const Sample &s) {
       if (s.opreq_vreg >= in.rows()) fail(format("store data request of row %u of instruction %u", s.opreq_vreg, op->id));
       if ((op->data_asked >> s.opreq_vreg) & 1) fail(format("second request of row %u of instruction %u", s.opreq_vreg, op->id));
       op->data_asked |= 1u << s.opreq_vreg;
+      if (s.opreq_vreg < lsum::kGroupRegs) op->data_cycle[s.opreq_vreg] = cycle;
       break;
     default:
       fail(format("operand request of kind %u", s.opreq_kind));
@@ -1369,6 +1397,7 @@ void Harness::completion_offer(const Sample &s) {
   if (!op->cpl_offered) {
     op->cpl_offered = true;
     op->cpl_offer_cycle = cycle;
+    rules_.completion_offered(cycle, s.cpl_tag);
     if (!(op->rec_sent && op->rec_cycle < cycle) && !op->killed)
       fail(format("completion record of instruction %u before its translation record", op->id));
     if (op->in.store && ((s.ord_pending >> s.cpl_tag) & 1) && !op->killed)
