@@ -121,7 +121,8 @@ module lsu_sys_top
     output logic       xl_fault_valid_o,
     output logic       xl_fault_ready_o,
     output logic [1:0] xl_fault_tag_o,
-    output logic [1:0] xl_fault_outcome_o
+    output logic [1:0] xl_fault_outcome_o,
+    output logic [8:0] xl_fault_idx_o
 );
 
   lsu_instr_t   instr;
@@ -236,6 +237,7 @@ module lsu_sys_top
     xl_fault_ready_o   = fault_ready;
     xl_fault_tag_o     = fault.tag;
     xl_fault_outcome_o = fault.outcome;
+    xl_fault_idx_o     = fault.idx;
   end
 
   cvt_lsu_top u_lsu (

@@ -125,6 +125,7 @@ System::System(uint64_t seed, const std::string &test_name)
       name(test_name) {
   xlate_opt.hw_ad = true;
   trace_ = std::getenv("LSU_SYS_TRACE") != nullptr;
+  rules_.fail = [this](const std::string &msg) { fail(msg); };
   ctxp_ = std::make_unique<VerilatedContext>();
   ctxp_->randReset(2);
   ctxp_->randSeed(int(seed % 1000003) + 1);
@@ -433,6 +434,7 @@ void System::accept(Insn *x, unsigned tag) {
   x->commit_delay = commit_delay_max ? unsigned(rng.range(0, commit_delay_max)) : 0;
   x->clear_cycle = clear_delay_max ? cycle + rng.range(1, clear_delay_max) : 0;
   holder_[tag] = x;
+  rules_.accept(cycle, tag, x->plan, what(x));
   order_.push_back(x);
   flight_.push_back(x);
   progress_ = cycle;
@@ -470,6 +472,7 @@ void System::do_kill(Insn *victim) {
       y->discarded = true;
       y->killed = true;
       y->kill_cycle = cycle;
+      rules_.kill(cycle, unsigned(y->tag));
     } else {
       left.push_back(y);
     }
@@ -549,6 +552,7 @@ void System::sample() {
       if (x->retired) fail("second completion record for " + what(x));
       if (x->killed && x->kill_cycle < cycle) fail("completion record of killed " + what(x) + " offered after the kill");
       x->cpl_offer_cycle = std::min(x->cpl_offer_cycle, cycle);
+      rules_.completion_offered(cycle, tag);
     }
     if (x && cpl_ready_) {
       lsum::Record r;
@@ -570,7 +574,9 @@ void System::sample() {
     unsigned tag = d.opreq_tag_o, kind = d.opreq_kind_o, vreg = d.opreq_vreg_o;
     uint64_t sig = mix(mix(mix(0, tag), kind), vreg);
     if (opreq_stall_ && sig != opreq_sig_) fail("operand request changed before its transfer");
+    if (!opreq_stall_) rules_.operand_offer(cycle, tag, kind, vreg);
     if (opreq_ready_) {
+      rules_.operand_taken(tag, kind, vreg);
       Insn *x = holder(tag, "operand request");
       if (x) {
         const lsum::Instr &in = x->in;
@@ -598,6 +604,7 @@ void System::sample() {
   if (opdata_valid_ && d.opdata_ready_o) {
     opreqs_.pop_front();
     opdata_valid_ = false;
+    rules_.operand_answered();
   }
 
   // register writes
@@ -636,6 +643,12 @@ void System::sample() {
     rfwr_stall_ = false;
   }
 
+  // faults reported in this cycle, ahead of the memory requests that they may forbid
+  bool trapped = d.xl_fault_outcome_o == lsum::Trap || d.xl_fault_outcome_o == lsum::Trim;
+  if (d.xl_fault_valid_o && d.xl_fault_ready_o && trapped)
+    rules_.translation_fault(cycle, d.xl_fault_tag_o, d.xl_fault_idx_o);
+  if (pmp_pending_ && pmp_answer_) rules_.pmp_denied(cycle, pmp_pa_, pmp_count_, pmp_store_);
+
   // data cache requests
   if (d.mem_req_valid_o) {
     uint64_t line = d.mem_req_line_o, be = d.mem_req_be_o;
@@ -644,6 +657,8 @@ void System::sample() {
     uint64_t sig = mix(mix(mix(mix(0, line), be), store), store ? 0 : lid);
     if (store) sig = mix_wide(sig, d.mem_req_data_o, 16);
     if (mem_stall_ && sig != mem_sig_) fail("memory request changed before its transfer");
+    if (!mem_stall_) rules_.memory_offer(cycle, store, line, be);
+    if (mem_req_ready_) rules_.memory_taken(store, lid);
 
     // A request belongs to an instruction that holds its tag and whose ordering bit has been
     // high, and a store request to a committed store.
@@ -711,6 +726,7 @@ void System::sample() {
       uint64_t pa = x->plan.field(x->plan.fault.k)->parts[x->plan.fault.part].pa;
       if (pa / 64 == l.line && ((l.be >> (pa % 64)) & 1)) x->error_cycle = cycle;
     }
+    rules_.memory_response(cycle, rsp_lid_, l.err);
     loads_[rsp_lid_].busy = false;
     --loads_out_;
     rsp_valid_ = false;
@@ -724,6 +740,9 @@ void System::sample() {
     if (count == 0 || count > 64 || (pa & 63) + count > 64)
       fail("pmp range " + hex(pa) + " of " + std::to_string(count) + " bytes is not within one line");
     pmp_answer_ = env.denied(pa, count ? count : 1);
+    pmp_pa_ = pa;
+    pmp_count_ = count;
+    pmp_store_ = d.pmp_store_o;
     if (pmp_answer_) ++pmp_denies;
   }
 
@@ -931,6 +950,7 @@ void System::reset(unsigned cycles) {
   in_reset_ = false;
   first_after_reset_ = true;
   progress_ = cycle;
+  rules_.reset();
 }
 
 // the unit, Chaco-VTLB and every neighbour are reset together, so nothing outstanding survives
@@ -969,6 +989,7 @@ void System::reset_in_traffic(unsigned cycles) {
 bool System::finish() {
   if (!stuck_) drain();
   if (!stuck_ && !order_.empty()) fail(std::to_string(order_.size()) + " instructions left unchecked");
+  if (!stuck_) rules_.finish();
 
   // memory against the model, and D against the stores performed
   unsigned bad = 0;

@@ -14,6 +14,7 @@
 
 #include "cvt_model.h"
 #include "lsu_model.h"
+#include "lsu_rules.h"
 
 class Vlsu_sys_top;
 class VerilatedContext;
@@ -252,6 +253,9 @@ class System {
   unsigned rsp_lid_ = 0;
   bool pmp_pending_ = false;
   bool pmp_answer_ = false;
+  uint64_t pmp_pa_ = 0;
+  unsigned pmp_count_ = 0;
+  bool pmp_store_ = false;
   std::deque<cvtm::Context> ctx_q_;
   std::deque<cvtm::Fence> fence_q_;
   bool fence_open_ = false;
@@ -265,6 +269,8 @@ class System {
   bool cpl_stall_ = false, rfwr_stall_ = false, mem_stall_ = false, opreq_stall_ = false;
   uint64_t rfwr_since_ = 0;
   uint64_t cpl_sig_ = 0, rfwr_sig_ = 0, mem_sig_ = 0, opreq_sig_ = 0;
+
+  lsum::PortRules rules_;
 };
 
 // tests
