@@ -7,7 +7,7 @@ CHECKERS := $(addprefix $(ROOT)/formal/,cvt_lsu_queue_props.sv cvt_lsu_order_pro
   cvt_lsu_commit_props.sv cvt_lsu_rfwr_props.sv cvt_lsu_rfwr_fault_props.sv cvt_lsu_props_bind.sv)
 SOURCES := $(wildcard $(ROOT)/rtl/*.sv) $(RTL_F) $(LSU_F) $(CHECKERS) $(TOP_SV)
 TB_CPP  := $(wildcard $(ROOT)/dv/lsu_sys/*.cpp) $(ROOT)/dv/model/cvt_model.cpp \
-           $(ROOT)/dv/lsu_model/lsu_model.cpp $(ROOT)/dv/lsu_model/lsu_rules.cpp
+           $(ROOT)/dv/lsu_model/lsu_model.cpp
 TB_HDR  := $(wildcard $(ROOT)/dv/lsu_sys/*.h) $(ROOT)/dv/model/cvt_model.h $(ROOT)/dv/lsu_model/lsu_model.h \
            $(ROOT)/dv/lsu_model/lsu_rules.h
 JOBS    ?= 2

@@ -3,7 +3,7 @@ BUILD   ?= $(ROOT)/build/lsu_tb
 CHECKERS := $(addprefix $(ROOT)/formal/,cvt_lsu_queue_props.sv cvt_lsu_order_props.sv \
   cvt_lsu_commit_props.sv cvt_lsu_rfwr_props.sv cvt_lsu_rfwr_fault_props.sv cvt_lsu_props_bind.sv)
 SOURCES := $(wildcard $(ROOT)/rtl/*.sv) $(ROOT)/rtl/cvt_lsu.f $(CHECKERS) $(ROOT)/dv/lsu_tb/lsu_tb_top.sv
-TB_CPP  := $(wildcard $(ROOT)/dv/lsu_tb/*.cpp) $(ROOT)/dv/lsu_model/lsu_model.cpp $(ROOT)/dv/lsu_model/lsu_rules.cpp
+TB_CPP  := $(wildcard $(ROOT)/dv/lsu_tb/*.cpp) $(ROOT)/dv/lsu_model/lsu_model.cpp
 TB_HDR  := $(wildcard $(ROOT)/dv/lsu_tb/*.h) $(ROOT)/dv/lsu_model/lsu_model.h $(ROOT)/dv/lsu_model/lsu_rules.h
 JOBS    ?= 2
 # configuration as parameters of lsu_tb_top (LoadIds=8 IndexRegs=1), empty for the default
@@ -24,11 +24,10 @@ $(BUILD)/lsu_tb: $(SOURCES) $(TB_CPP) $(TB_HDR)
 	cd $(ROOT) && $(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/obj -f rtl/cvt_lsu.f \
 	  $(CHECKERS) $(ROOT)/dv/lsu_tb/lsu_tb_top.sv $(TB_CPP) -o $@
 
-MODEL := $(addprefix $(ROOT)/dv/lsu_model/,lsu_model.cpp lsu_rules.cpp)
-
-$(BUILD)/model_check: $(ROOT)/dv/lsu_model/model_check.cpp $(MODEL) $(wildcard $(ROOT)/dv/lsu_model/*.h)
+$(BUILD)/model_check: $(ROOT)/dv/lsu_model/model_check.cpp $(ROOT)/dv/lsu_model/lsu_model.cpp \
+  $(wildcard $(ROOT)/dv/lsu_model/*.h)
 	@mkdir -p $(BUILD)
-	$(CXX) -O1 -std=c++17 -Wall -o $@ $(ROOT)/dv/lsu_model/model_check.cpp $(MODEL)
+	$(CXX) -O1 -std=c++17 -Wall -o $@ $(ROOT)/dv/lsu_model/model_check.cpp $(ROOT)/dv/lsu_model/lsu_model.cpp
 
 test: all
 	cd $(ROOT) && LSU_TB_BIN=$(BUILD) dv/lsu_tb/run_tests.sh $(JOBS)

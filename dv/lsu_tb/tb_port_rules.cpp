@@ -128,8 +128,8 @@ bool store_run(uint64_t seed, const std::string &test, const StoreCase &c) {
   const VecOp *heir = loads.back();
   std::printf("%s: last beat taken in cycle %" PRIu64 ", translation record in cycle %" PRIu64
               ", completion record offered in cycle %" PRIu64 " and taken in cycle %" PRIu64
-              ", %u of %u rows requested (%s), last operand data in cycle %" PRIu64 ", tag %d next given in cycle %" PRIu64
-              "\n",
+              ", %u of %u rows requested (%s), last operand data in cycle %" PRIu64
+              ", tag %d next given in cycle %" PRIu64 "\n",
               h.name.c_str(), store->first_beat_cycle, store->rec_cycle, store->cpl_offer_cycle, store->retire_cycle,
               asked, in.rows(), rows.empty() ? "none" : rows.c_str(), store->operand_cycle, heir->tag,
               heir->accept_cycle);
