@@ -297,6 +297,30 @@ void port_rules() {
   rules.accept(43, 1, plan(in, ops, env), "after kill");
   expect(seen.size() == 1 && seen[0].find("1 operand registers") != std::string::npos,
          "rules: a tag given while a killed store's mask is outstanding");
+
+  // an index register asked for again is a tval refetch only once a fault is reported
+  seen.clear();
+  rules.reset();
+  Instr gather = in;
+  gather.form = Form::IdxUnord;
+  gather.idx_emul = 2;
+  gather.evl = 16;
+  rules.accept(1, 2, plan(gather, ops, env), "gather");
+  rules.operand_offer(2, 2, 1, 1);
+  rules.operand_taken(2, 1, 1);
+  rules.operand_offer(3, 2, 1, 0);
+  rules.operand_taken(2, 1, 0);
+  rules.operand_offer(4, 2, 1, 0);
+  rules.operand_taken(2, 1, 0);
+  rules.translation_fault(5, 2, 3);
+  rules.operand_offer(5, 2, 1, 1);
+  rules.operand_taken(2, 1, 1);
+  for (unsigned n = 0; n < 4; ++n) rules.operand_answered();
+  rules.finish();
+  expect(seen.size() == 3 && seen[0].find("index register 1 of gather requested before index register 0") == 0 &&
+             seen[1].find("requested again in cycle 4 with no fault") != std::string::npos &&
+             seen[2].find("requested 2 of its 4 index registers") != std::string::npos,
+         "rules: index order, a refetch before any fault, and a short index group");
 }
 
 }  // namespace
