@@ -52,6 +52,11 @@ module cvt_lsu_issue
     output logic       deny_valid_o,
     output tag_t       deny_slot_o,
     output elem_idx_t  deny_k_o,
+    output logic       check_valid_o,
+    output tag_t       check_slot_o,
+    output elem_idx_t  check_k_o,
+    output logic       check_drop_o,
+    output logic       check_trim_o,
 
     output tag_mask_t                iss_limit_valid_o,
     output evl_t      [LsuSlots-1:0] iss_limit_k_o
@@ -784,6 +789,16 @@ module cvt_lsu_issue
   assign deny_valid_o      = i2_fault;
   assign deny_slot_o       = i2_data_q.req.slot;
   assign deny_k_o          = i2_data_q.req.first_k;
+
+  // part under PMP check and the request in stage 2, for cuts in the cycle of the answer
+  logic check_i2;
+
+  assign check_valid_o = i1_q && !i2_next_multi;
+  assign check_slot_o  = i1_data_q.req.slot;
+  assign check_k_o     = i2_next_req.first_k;
+  assign check_i2      = check_valid_o && i2_q && i2_data_q.req.slot == check_slot_o;
+  assign check_drop_o  = check_i2 && i2_data_q.req.first_k >= check_k_o;
+  assign check_trim_o  = check_i2 && i2_data_q.k_last >= check_k_o && !check_drop_o;
   assign iss_limit_valid_o = limit_valid_q;
   assign iss_limit_k_o     = limit_q;
 
