@@ -19,6 +19,12 @@ module cvt_lsu_store
     input logic      deny_valid_i,
     input tag_t      deny_slot_i,
     input elem_idx_t deny_k_i,
+    input logic      check_valid_i,
+    input tag_t      check_slot_i,
+    input elem_idx_t check_k_i,
+    input logic      check_drop_i,
+    input logic      check_trim_i,
+    input logic      pmp_deny_i,
 
     input  logic     req_valid_i,
     input  lsu_req_t req_i,
@@ -176,12 +182,20 @@ module cvt_lsu_store
   logic       [ OutDepth-1:0] out_open_q;
   logic       [ OutDepth-1:0] out_cut_q;
   logic                       out_offered_q;
+  logic       [ OutDepth-1:0] out_deny_drop_q;
+  logic       [ OutDepth-1:0] out_deny_trim_q;
+  logic                       s1_deny_drop_q;
+  logic                       s1_deny_trim_q;
+  logic                       s2_deny_drop_q;
+  logic                       s2_deny_trim_q;
   logic       [OutCountW-1:0] out_count;
   logic                       out_pop;
   logic                       out_drop;
   logic                       out_push;
   logic                       bypass;
+  logic                       bypass_offer;
   logic                       bypass_take;
+  logic                       head_denied;
   logic                       path_empty;
   logic                       direct;
   logic                       head_dead;
@@ -208,7 +222,6 @@ module cvt_lsu_store
   logic                      s1_trim;
   logic                      s2_cut;
   logic                      s2_trim;
-  logic                      head_offered;
   logic       [OutDepth-1:0] out_cut;
   logic       [OutDepth-1:0] out_trim;
 
@@ -255,25 +268,42 @@ module cvt_lsu_store
       err_now, s1_req_q.slot, s1_span_q.first_k
   ) || reaches(
       deny_now, s1_req_q.slot, s1_span_q.first_k
-  );
-  assign s1_trim = reaches(deny_now, s1_req_q.slot, s1_span_q.last_k) && !s1_cut;
+  ) || (s1_deny_drop_q && pmp_deny_i);
+  assign s1_trim = (reaches(deny_now, s1_req_q.slot, s1_span_q.last_k) ||
+                    (s1_deny_trim_q && pmp_deny_i)) && !s1_cut;
   assign s2_cut = reaches(
       err_now, s2_slot_q, s2_span_q.first_k
   ) || reaches(
       deny_now, s2_slot_q, s2_span_q.first_k
-  );
-  assign s2_trim = reaches(deny_now, s2_slot_q, s2_span_q.last_k) && !s2_cut && !bypass;
+  ) || (s2_deny_drop_q && pmp_deny_i);
+  assign s2_trim = (reaches(deny_now, s2_slot_q, s2_span_q.last_k) ||
+                    (s2_deny_trim_q && pmp_deny_i)) && !s2_cut;
 
   // an offered request stays as it is
-  assign head_offered = out_valid_q[0] && (out_offered_q || !head_dead);
   always_comb begin
     for (int e = 0; e < OutDepth; e++) begin
       out_cut[e] = reaches(err_now, out_q[e].slot, out_q[e].span.first_k) ||
-          reaches(deny_now, out_q[e].slot, out_q[e].span.first_k);
-      out_trim[e] = reaches(deny_now, out_q[e].slot, out_q[e].span.last_k) && !out_cut[e] &&
-          !(e == 0 && head_offered);
+          reaches(deny_now, out_q[e].slot, out_q[e].span.first_k) ||
+          (out_deny_drop_q[e] && pmp_deny_i);
+      out_trim[e] = (reaches(deny_now, out_q[e].slot, out_q[e].span.last_k) ||
+                     (out_deny_trim_q[e] && pmp_deny_i)) && !out_cut[e] &&
+          !(e == 0 && out_offered_q);
     end
   end
+
+  // A deny answered in this cycle must already cut a request that is first offered in it.
+  // Each stage and entry therefore compares its fields with the part under check a cycle
+  // ahead, and only the registered result meets the answer.
+  fault_now_t check_now;
+
+  assign check_now = '{valid: check_valid_i, slot: check_slot_i, k: check_k_i};
+
+  function automatic logic [1:0] check_hit(fault_now_t check, tag_t slot, elem_idx_t first_k,
+                                           elem_idx_t last_k);
+    logic drop;
+    drop = reaches(check, slot, first_k);
+    return {drop, reaches(check, slot, last_k) && !drop};
+  endfunction
 
   // highest enabled byte, for the end of a segment line
   function automatic logic [LineOffW-1:0] last_enabled(line_be_t be);
@@ -411,6 +441,27 @@ module cvt_lsu_store
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_deny_drop_q <= 1'b0;
+      s1_deny_trim_q <= 1'b0;
+      s2_deny_drop_q <= 1'b0;
+      s2_deny_trim_q <= 1'b0;
+    end else begin
+      if (req_take) begin
+        s1_deny_drop_q <= check_drop_i;
+        s1_deny_trim_q <= check_trim_i;
+      end else begin
+        {s1_deny_drop_q, s1_deny_trim_q} <= check_hit(
+            check_now, s1_req_q.slot, s1_span_q.first_k, s1_span_q.last_k
+        );
+      end
+      {s2_deny_drop_q, s2_deny_trim_q} <= s1_issue ? check_hit(
+          check_now, s1_req_q.slot, s1_span_q.first_k, s1_span_q.last_k
+      ) : 2'b00;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (req_take) begin
       s1_req_q <= req_i;
@@ -523,12 +574,15 @@ module cvt_lsu_store
   // is queued only if it is not taken. This saves a cycle of load and store latency.
   assign bypass = s2_valid_q && s2_first_q && s2_last_q && (out_count == '0) &&
       !slot_i[s2_slot_q].killed && !s2_cut_q;
-  assign bypass_take = bypass && mem_req_ready_i;
+  assign bypass_offer = bypass && !(s2_deny_drop_q && pmp_deny_i);
+  assign bypass_take = bypass_offer && mem_req_ready_i;
 
   // A killed or cut request is dropped only at the head, one a cycle, because the drop port
   // reports one load identifier a cycle.
   assign head_dead = slot_i[out_q[0].slot].killed || out_cut_q[0];
-  assign mem_req_valid_o = direct || bypass || (out_valid_q[0] && (out_offered_q || !head_dead));
+  assign head_denied = out_deny_drop_q[0] && pmp_deny_i;
+  assign mem_req_valid_o = direct || bypass_offer ||
+      (out_valid_q[0] && (out_offered_q || !(head_dead || head_denied)));
   assign out_drop = out_valid_q[0] && !out_offered_q && head_dead;
   assign out_pop = (out_valid_q[0] && mem_req_valid_o && mem_req_ready_i) || out_drop;
   assign out_push = s2_valid_q && !bypass_take;
@@ -545,12 +599,18 @@ module cvt_lsu_store
       request.store = out_q[0].store;
       request.line  = out_q[0].line;
       request.be    = out_q[0].be;
+      if (out_deny_trim_q[0] && pmp_deny_i && !out_offered_q) begin
+        request.be = out_q[0].be & below(out_q[0].span.last_off);
+      end
       request.data  = out_q[0].data;
       request.lid   = out_q[0].lid;
     end else begin
       request.store = s2_store_q;
       request.line  = s2_addr_q;
       request.be    = s2_be_q;
+      if (s2_deny_trim_q && pmp_deny_i) begin
+        request.be = s2_be_q & below(s2_span_q.last_off);
+      end
       request.data  = packed_data;
       request.lid   = s2_lid_q;
     end
@@ -571,7 +631,28 @@ module cvt_lsu_store
       out_open_q <= '0;
       out_cut_q <= '0;
       out_offered_q <= 1'b0;
+      out_deny_drop_q <= '0;
+      out_deny_trim_q <= '0;
     end else begin
+      for (int e = 0; e < OutDepth; e++) begin
+        tag_t      slot;
+        elem_idx_t first_k;
+        elem_idx_t last_k;
+        if (out_push && (out_target == OutCountW'(e)) && s2_first_q) begin
+          slot    = s2_slot_q;
+          first_k = s2_span_q.first_k;
+          last_k  = s2_span_q.last_k;
+        end else if (out_pop && (e + 1 < OutDepth)) begin
+          slot    = out_q[(e+1)%OutDepth].slot;
+          first_k = out_q[(e+1)%OutDepth].span.first_k;
+          last_k  = out_q[(e+1)%OutDepth].span.last_k;
+        end else begin
+          slot    = out_q[e].slot;
+          first_k = out_q[e].span.first_k;
+          last_k  = out_q[e].span.last_k;
+        end
+        {out_deny_drop_q[e], out_deny_trim_q[e]} <= check_hit(check_now, slot, first_k, last_k);
+      end
       for (int e = 0; e < OutDepth; e++) begin
         logic next_valid;
         logic next_open;

@@ -120,6 +120,11 @@ module cvt_lsu_top
   logic                      deny_valid;
   tag_t                      deny_slot;
   elem_idx_t                 deny_k;
+  logic                      check_valid;
+  tag_t                      check_slot;
+  elem_idx_t                 check_k;
+  logic                      check_drop;
+  logic                      check_trim;
   logic                      req_valid;
   lsu_req_t                  req;
   logic                      req_ready;
@@ -320,6 +325,11 @@ module cvt_lsu_top
       .deny_valid_o     (deny_valid),
       .deny_slot_o      (deny_slot),
       .deny_k_o         (deny_k),
+      .check_valid_o    (check_valid),
+      .check_slot_o     (check_slot),
+      .check_k_o        (check_k),
+      .check_drop_o     (check_drop),
+      .check_trim_o     (check_trim),
       .iss_limit_valid_o(iss_limit_valid),
       .iss_limit_k_o    (iss_limit_k)
   );
@@ -340,6 +350,12 @@ module cvt_lsu_top
       .deny_valid_i    (deny_valid),
       .deny_slot_i     (deny_slot),
       .deny_k_i        (deny_k),
+      .check_valid_i   (check_valid),
+      .check_slot_i    (check_slot),
+      .check_k_i       (check_k),
+      .check_drop_i    (check_drop),
+      .check_trim_i    (check_trim),
+      .pmp_deny_i      (pmp_deny_i),
       .req_valid_i     (req_valid),
       .req_i           (req),
       .req_ready_o     (req_ready),
