@@ -19,6 +19,10 @@ module tb_lsu_store;
   logic                        deny_valid;
   tag_t                        deny_slot;
   elem_idx_t                   deny_k;
+  logic                        check_valid;
+  tag_t                        check_slot;
+  elem_idx_t                   check_k;
+  logic                        pmp_deny;
   logic                        req_valid;
   lsu_req_t                    req;
   logic                        req_ready;
@@ -45,6 +49,12 @@ module tb_lsu_store;
       .deny_valid_i    (deny_valid),
       .deny_slot_i     (deny_slot),
       .deny_k_i        (deny_k),
+      .check_valid_i   (check_valid),
+      .check_slot_i    (check_slot),
+      .check_k_i       (check_k),
+      .check_drop_i    (1'b0),
+      .check_trim_i    (1'b0),
+      .pmp_deny_i      (pmp_deny),
       .req_valid_i     (req_valid),
       .req_i           (req),
       .req_ready_o     (req_ready),
@@ -401,6 +411,9 @@ module tb_lsu_store;
 
   // monitor and scoreboard
   logic         mem_held_q = 1'b0;
+  logic         check_q = 1'b0;
+  tag_t         check_slot_q;
+  elem_idx_t    check_k_q;
   lsu_mem_req_t mem_last_q;
 
   always @(posedge clk) begin
@@ -424,6 +437,25 @@ module tb_lsu_store;
                expect_q[0].first_k, expect_q[0].slot, fault_seen_k[expect_q[0].slot]);
         errors++;
       end
+      // a deny answered now cuts the head that is first offered now
+      if (mem_valid && !mem_held_q && pmp_deny && check_q && expect_q.size() != 0 &&
+          expect_q[0].slot == check_slot_q) begin
+        if (expect_q[0].first_k >= int'(check_k_q)) begin
+          $error("%s: memory request at field %0d of slot %0d first offered with a deny at %0d",
+                 test_name, expect_q[0].first_k, check_slot_q, check_k_q);
+          errors++;
+        end else if (expect_q[0].last_k >= int'(check_k_q)) begin
+          for (int j = expect_q[0].last_off; j < LineBytes; j++) begin
+            expect_q[0].req.be[j] = 1'b0;
+            expect_q[0].req.data[j*8+:8] = '0;
+          end
+          expect_q[0].trimmed = 1'b1;
+          trimmed++;
+        end
+      end
+      check_q <= check_valid;
+      check_slot_q <= check_slot;
+      check_k_q <= check_k;
       if (mem_valid && expect_q.size() != 0) begin
         expect_q[0].offered = 1'b1;
       end
@@ -621,6 +653,10 @@ module tb_lsu_store;
     deny_valid = 1'b0;
     deny_slot = '0;
     deny_k = '0;
+    check_valid = 1'b0;
+    check_slot = '0;
+    check_k = '0;
+    pmp_deny = 1'b0;
     for (int s = 0; s < LsuSlots; s++) begin
       fault_seen[s] = 1'b0;
       loads_sent[s] = 0;
@@ -966,6 +1002,77 @@ module tb_lsu_store;
         errors++;
       end
     end
+
+    // The deny of a second part arrives in the cycle in which the load that holds the first
+    // part reaches the queue head behind a store. The load is trimmed or dropped in that
+    // same cycle, as the part was checked a cycle before.
+    for (int drop = 0; drop < 2; drop++) begin
+      int seg[8];
+      int field[8];
+      int off[8];
+      int skip[8];
+      int cut_before;
+      int trimmed_before;
+      tag_t s;
+      int k;
+      test_name = $sformatf("deny in the cycle of the first offer, %s", drop ? "drop" : "trim");
+      cut_before = cut;
+      trimmed_before = trimmed;
+      ready_percent = 0;
+      set_instr(0, 1'b1, 1, 0, 3);
+      set_instr(3, 1'b0, 2, 3, 1);
+      set_instr(2, 1'b0, 2, 3, 1);
+      push_line(0, 1'b1, 0, 0);
+      skip = '{0, 0, 0, 0, 0, 0, 0, 0};
+      if (drop == 0) begin
+        s = 3;
+        k = 5;
+        seg   = '{2, 2, 0, 0, 0, 0, 0, 0};
+        field = '{0, 1, 0, 0, 0, 0, 0, 0};
+        off   = '{52, 60, 0, 0, 0, 0, 0, 0};
+        push_elem(3, 1'b0, 2, seg, field, off, skip);
+      end else begin
+        s = 2;
+        k = 7;
+        seg   = '{3, 0, 0, 0, 0, 0, 0, 0};
+        field = '{1, 0, 0, 0, 0, 0, 0, 0};
+        off   = '{60, 0, 0, 0, 0, 0, 0, 0};
+        push_elem(2, 1'b0, 1, seg, field, off, skip);
+      end
+      while (drive_q.size() != 0 || req_valid) begin
+        @(negedge clk);
+      end
+      repeat (6) @(negedge clk);
+      ready_percent = 100;
+      // sampled after the driver, which moves at the same edge
+      #1;
+      while (!(mem_valid && mem_ready && mem_req.store)) begin
+        @(negedge clk);
+        #1;
+      end
+      ready_percent = 0;
+      check_valid = 1'b1;
+      check_slot = s;
+      check_k = elem_idx_t'(k);
+      @(negedge clk);
+      #1;
+      check_valid = 1'b0;
+      pmp_deny = 1'b1;
+      deny_valid = 1'b1;
+      deny_slot = s;
+      deny_k = elem_idx_t'(k);
+      @(negedge clk);
+      pmp_deny = 1'b0;
+      deny_valid = 1'b0;
+      ready_percent = 100;
+      drain(test_name);
+      if (trimmed - trimmed_before != 1 - drop || cut - cut_before != drop) begin
+        $error("deny in the cycle of the first offer: %0d trimmed, %0d dropped",
+               trimmed - trimmed_before, cut - cut_before);
+        errors++;
+      end
+    end
+
     if (cut == 0) begin
       $error("no held load was cut by a response error");
       errors++;
