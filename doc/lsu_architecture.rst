@@ -458,9 +458,8 @@ next cycle. No request
 carries a byte of a field at or above the lowest fault known in the cycle
 before it is first offered at the memory port or taken by the store path,
 and the store path cuts the requests it holds at the faults found later. A
-fault reported in the cycle a load request leaves (a response error or a
-translation record of the same instruction) can therefore be below the
-request. Such a request is sent, and its data is never written to a
+response error reported in the cycle a load request leaves can therefore be
+below the request. Such a request is sent, and its data is never written to a
 register, because register writes cut their byte enables at the lowest
 fault, as for any load that runs ahead of a fault.
 
@@ -512,15 +511,31 @@ table, and issue gives every single-part deny on ``deny_*``. The request
 stage, the pack stage and each output queue entry keep the first and last
 field of their request and the line offset where the last field starts. In
 the cycle a fault is found, each of them compares it with these fields and
-registers the result, so the memory request valid sees no new compare. A
-fault at or below the first field sets the cut bit, and the cut request is
-dropped at the head of the output queue as a killed load is, with its
-identifier on ``lid_drop_*`` when it is a load, and is never passed on from
-the pack stage. A deny above the first field clears the enables of the last
-field from its line offset up, and the request is sent with the bytes below
-the fault. Coalesced requests carry no crossing field behind other fields,
-so the cleared bytes belong to that field alone. A request that is already
-offered at the memory port stays offered unchanged until it is taken.
+registers the result, so the memory request valid sees no new compare. The
+request taken from I2 in that cycle is compared with a response error of the
+same cycle on its way in. A deny never meets it, because a deny faults the
+request in I2 itself. A fault at or below the first field sets the cut bit.
+A cut request is never passed on from the pack stage to the memory port. It
+moves on to the head of the output queue and is dropped there as a killed
+load is, one a cycle, with its identifier on ``lid_drop_*`` when it is a
+load. A deny at the last field of a request, above its first field, clears
+the enables of that field from its line offset up, and the request is sent
+with the bytes below the fault. A deny above the last field leaves the
+request alone. Coalesced requests carry no crossing field behind other
+fields, so the cleared bytes belong to that field alone. A request that is
+already offered at the memory port stays offered unchanged until it is
+taken.
+
+A deny also stops a first offer in its own cycle. In the cycle a single-part
+range is checked, issue gives its slot and field on ``check_*``, and tells
+whether a deny of it would drop or trim the request then in I2
+(``check_drop_o``, ``check_trim_o``). The request stage, the pack stage and
+each queue entry compare that field with their own fields and register
+whether a deny would drop or trim them. In the answer cycle only
+``pmp_deny_i`` gates the first offer from the pack stage or the queue head,
+so a request to be dropped is not offered and a request to be trimmed is
+offered with the last field's bytes cleared. ``pmp_deny_i`` comes from a
+register, so this adds one gate behind a flop to the memory request path.
 
 A store that waits for its rows waits in the request stage, which holds one
 request, so the requests behind it wait in I2, where a kill drops them in the
@@ -767,6 +782,11 @@ Interfaces between units
    * - ``deny_valid_o``, ``deny_slot_o``, ``deny_k_o``
      - the same deny in the cycle it is found, one cycle ahead of
        ``iss_fault_valid_o``, for the store path
+   * - ``check_valid_o``, ``check_slot_o``, ``check_k_o``
+     - single-part range under PMP check in this cycle, whose answer comes
+       in the next
+   * - ``check_drop_o``, ``check_trim_o``
+     - a deny of that part would drop or trim the request now in I2
    * - ``iss_limit_valid_o[s]``, ``iss_limit_k_o[s]``
      - lowest field of slot s that issue will never send, registered
    * - ``pmp_valid_o``, ``pmp_o``

@@ -472,7 +472,10 @@ register again to form the tval of a fault, at any time once it has the
 fault, even before it has requested its whole index group. Requests of
 different instructions may interleave.
 Every request taken must be answered, also for a killed instruction, whose
-data the block takes and drops. ``opreq_ready_i`` and ``opdata_valid_i`` may
+data the block takes and drops. A store or masked instruction can still
+request rows or the mask that it no longer needs after its completion record
+is taken, until its tag is given again. The core answers them as any other,
+and their data is not used. ``opreq_ready_i`` and ``opdata_valid_i`` may
 be low in any cycle. ``opdata_ready_o`` is high in every cycle from the second
 cycle after reset, because the block requests no register that it has no room
 for.
