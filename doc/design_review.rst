@@ -672,11 +672,14 @@ afterwards to hold, and each has a test that shows it.
        retired slot could be freed before them.
      - medium
      - Operand fetch leaves a slot in the cycle it is freed, and
-       ``op_busy_o`` also covers index registers left to fetch for a live
-       slot. The second term was found missing in the small configuration,
-       where it caused a hang.
+       ``op_busy_o`` also covers the mask, index registers and store data
+       rows left to request for a slot that is not killed. The index term
+       was found missing in the small configuration, where it caused a hang,
+       and the mask and store data terms when a store with no active field
+       was freed with source rows never requested.
      - ``early retire`` (operand testbench), ``random_long`` in the small
-       configuration
+       configuration, ``store_rows_after_record``, ``store_rows_nf4_to_8``,
+       ``store_rows_evl0``, ``store_rows_vstart_at_evl``
    * - R11
      - The tag free rule read as broken when the record and the last write
        are transferred in the cycle of the free.
@@ -703,3 +706,70 @@ afterwards to hold, and each has a test that shows it.
      - Wording: rows of a killed slot are not waited for, and
        ``pmp_deny_i`` must come from a register.
      - none (wording)
+
+Review of the fault cut changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The changes that cut requests at faults found after they left issue (the
+load path's response error given to I2 after one register, the store path's
+cut and trim of held requests at response errors and PMP denies, no crossing
+field coalesced behind other fields) and the operand rule that keeps a
+retired slot busy while an operand is left to request were reviewed against
+the requirements and the updated architecture in the same way, after their
+RTL was written. The reviewer did not read the RTL. C1, C2 and C4 were
+checked in the RTL afterwards and found to be wording faults of the
+architecture only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix, or reason for none
+     - test or run
+   * - C1
+     - The architecture said that a deny above the first field of a held
+       request trims its last field. Three one-field stores held behind a
+       deny of field 3 would then all lose their bytes.
+     - high
+     - Wording: only a deny at the last field of a request, above its
+       first field, trims it, and a deny above the last field leaves it
+       alone, as the store path does. An assertion checks that a deny above
+       the first field reaches the last field alone.
+     - ``fault_pmp`` and ``random_faults`` on seeds 1 to 40, the deny
+       cases of the store path testbench
+   * - C2
+     - A load taken from I2 in the cycle of a response error of its slot
+       seemed to escape both the I2 cut and the store path's compare.
+     - high
+     - Wording: the request taken from I2 is compared with a response error
+       of the same cycle on its way in.
+     - ``resp_error_cut_backpressure``, the response error cases of the
+       store path testbench
+   * - C3
+     - A first part of field k held in the store path could be first
+       offered in the cycle in which the deny of its second part arrives,
+       which the memory port rule forbids.
+     - medium
+     - The check of a single-part range is given to the store path a cycle
+       ahead, so in the answer cycle only ``pmp_deny_i`` gates the first
+       offer. The architecture no longer names a translation record among
+       the faults that may be reported in the cycle a request leaves.
+     - ``random_reset`` seed 16, the same-cycle deny case of the store path
+       testbench
+   * - C4
+     - It was unclear whether the pack stage drops a cut load, which could
+       lose its identifier or put two drops in one cycle.
+     - low
+     - Wording: cut requests move on to the queue head and are dropped only
+       there, one a cycle, and the pack stage never offers one.
+     - credit and identifier checks of the store path testbench
+   * - C5
+     - The interface did not say that a retired store or masked instruction
+       can still request operands after its completion record is taken.
+     - low
+     - Wording in Operands: such requests come until the tag is given
+       again, are answered as any other, and their data is not used.
+     - ``store_rows_after_record``, ``store_rows_evl0``

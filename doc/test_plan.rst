@@ -621,7 +621,22 @@ transfers happen:
 - ``ord_pending_o`` rises after a store's acceptance, is high for every
   accepted write, is low at its completion record, and is low for loads,
 - load identifiers are unique among outstanding loads, and PMP ranges lie
-  within one line.
+  within one line,
+- no memory request is first offered with a byte of field k or above in a
+  cycle after a fault at field k of its instruction was reported, or in the
+  same cycle unless that fault is a load response error. A translation record
+  with Trap or Trim counts from its transfer, a PMP deny of a request of one
+  part from its answer, a response error from its transfer (at the lowest
+  field of its request) and a wrapping field from its acceptance. Requests
+  are matched to instructions by their bytes, because the port carries no tag,
+- unless the instruction is killed first, the mask, every store source row
+  and every index register is requested exactly once and each group in
+  increasing register order, an index register is requested again only after
+  a fault was reported, and a tag is given again only once its previous
+  instruction owes no operand request and has none outstanding.
+
+A broken port rule fails the test without stopping it, so the run shows how
+far the fault reaches.
 
 Tests
 ~~~~~
@@ -712,6 +727,21 @@ operations, about a quarter of them scalar, and ``random_long`` holds 3,000. ``m
        The test counts the requests of higher lines sent in or after the cycle
        in which the error response was taken, fails when there are none, and
        checks that none of their bytes is written
+   * - ``resp_error_cut_lmul8``
+     - ``vle16.v`` at LMUL 8 (256 fields, eight lines) with memory always
+       ready and 1-cycle loads, the fourth line answered with an error. The
+       line above the error may leave in the cycle of the error response, and
+       no later one
+   * - ``resp_error_cut_backpressure``
+     - the same load in 12 runs with memory ready half the time, 1 to 6 cycle
+       loads in any order, and the error on each of lines 1 to 6
+   * - ``store_rows_after_record``, ``store_rows_nf4_to_8``
+     - a masked segment store with v0 zero (NF 6, and NF 4 to 8), EEW 8, evl
+       2, with the operand port ready in 15% of cycles and four loads behind
+       it, so that the fourth load takes the store's tag. Every source row
+       must be requested and answered before the tag is given again
+   * - ``store_rows_evl0``, ``store_rows_vstart_at_evl``
+     - the same with unmasked stores of evl 0, and with vstart at evl 2
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~
@@ -1152,6 +1182,8 @@ mapped with D clear. The harness also fails a run on any of these:
   ordering bit high in an earlier cycle, or a store request while no committed
   store is in flight,
 - a PMP range that leaves its line,
+- a broken port rule of the block testbench (memory requests above a
+  reported fault, and the operand requests each instruction owes),
 - an ``ord_pending_o`` bit high for a load, for a tag never held, in the
   acceptance cycle or while the store's record is offered, or low in the cycle
   after a store's acceptance,
