@@ -331,7 +331,7 @@ and agree on every ASID in a narrower build. ``gen_tlb_ok`` clears for the
 non-current generation when both hold one ASID with a different root or
 mode. ``gen_fill_ok`` is set for the current generation only.
 ``gen_release`` is high for a generation that is not current and has no
-active tag, and the context port is ready only while it is high for the
+active tag, and the context port is ready exactly while it is high for the
 non-current generation.
 
 A fence is accepted in cycle A. Cycle A+1 is the mark cycle. In it the fence

@@ -935,7 +935,8 @@ pipeline cycle by cycle, were model-checked at the smallest sizes at which
 requests collide. The checks are that no translation is filled from a walk
 or lookup that a fence covers, that no TLB or walk cache entry survives a
 fence that covers it, that each generation sees only translations from its
-own page tables once an ASID reused for other page tables has been fenced,
+own page tables once an ASID reused for other page tables has been fenced
+after the context write,
 that every waiting element is answered exactly once and eventually, that
 fences are acknowledged, that credits are conserved, and that D is set only
 for a store that is then performed. These rules were settled by that work:

@@ -472,9 +472,9 @@ register again to form the tval of a fault, at any time once it has the
 fault, even before it has requested its whole index group. Requests of
 different instructions may interleave.
 Every request taken must be answered, also for a killed instruction, whose
-data the block takes and drops. A store or masked instruction can still
-request rows or the mask that it no longer needs after its completion record
-is taken, until its tag is given again. The core answers them as any other,
+data the block takes and drops. A store, masked or indexed instruction can
+still request a row, the mask or an index register that it no longer needs
+after its completion record is taken, until its tag is given again. The core answers them as any other,
 and their data is not used. ``opreq_ready_i`` and ``opdata_valid_i`` may
 be low in any cycle. ``opdata_ready_o`` is high in every cycle from the second
 cycle after reset, because the block requests no register that it has no room
@@ -590,7 +590,7 @@ Memory port
 
 Every request has at least one byte enabled, and every enabled byte belongs
 to an active field below every fault of the instruction that was reported
-before the cycle in which the request is offered. Only a load response error
+before the cycle in which the request is first offered. Only a load response error
 can be reported in that same cycle below a request that is then sent. A load
 identifier is used by one outstanding load at a time and is reused only
 after its response is transferred, so at most ``Cfg.load_ids`` loads are
@@ -1021,6 +1021,8 @@ A tag becomes free only when all of these hold for the instruction that
 held it:
 
 #. it has retired (its completion record was taken) or been killed,
+#. unless it was killed, it has requested every operand that it owes (see
+   Operands),
 #. if it offered a beat, its translation record has been transferred,
 #. no load response of it is outstanding,
 #. no operand request of it is offered and no operand data of it is
