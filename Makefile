@@ -6,6 +6,12 @@ SHELL := bash
 RTL_DIR ?= rtl
 RTL_LIST ?= $(RTL_DIR)/cvt.f
 BUILD_DIR ?= build
+
+# the test builds run in subfolders and name their output from the repository root
+ifneq ($(filter /%,$(BUILD_DIR)),)
+$(error BUILD_DIR must be a path relative to the repository root)
+endif
+
 CI_DIR ?= $(BUILD_DIR)/ci
 
 VERILATOR ?= verilator
