@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind cvt_lsu_queue cvt_lsu_queue_props u_queue_props (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -114,3 +116,5 @@ bind cvt_lsu_top cvt_lsu_rfwr_fault_props u_rfwr_fault_props (
     .rfwr_be_o    (rfwr_o.be),
     .rfwr_ready_i (rfwr_ready_i)
 );
+
+`default_nettype wire

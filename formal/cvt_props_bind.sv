@@ -1,3 +1,5 @@
+`default_nettype none
+
 bind cvt_ctx_fence cvt_ctx_fence_props u_ctx_fence_props (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -166,3 +168,5 @@ bind cvt_top cvt_fence_fill_props #(
     .direct_take      (u_page_walker.direct_take),
     .cache_fill       (u_page_walker.fill_write)
 );
+
+`default_nettype wire
