@@ -80,14 +80,14 @@ $(COV_DIR)/top_ad/cvt_tb: $(COV_TOP_DEPS)
 	@mkdir -p $(@D)
 	@echo "coverage build top_ad"
 	@$(VERILATOR) $(COV_TOP_FLAGS) -CFLAGS -DTB_HW_AD=1 --Mdir $(@D)/obj \
-	  -f rtl/cvt.f $(COV_TOP_SV) $(COV_TOP_CPP) -o $(CURDIR)/$@ > $(@D)/build.log 2>&1 \
+	  -f rtl/cvt.f $(COV_TOP_SV) $(COV_TOP_CPP) -o $(abspath $@) > $(@D)/build.log 2>&1 \
 	  || { tail -n 30 $(@D)/build.log; exit 1; }
 
 $(COV_DIR)/top_noad/cvt_tb_noad: $(COV_TOP_DEPS)
 	@mkdir -p $(@D)
 	@echo "coverage build top_noad"
 	@$(VERILATOR) $(COV_TOP_FLAGS) -CFLAGS -DTB_HW_AD=0 -GHwAd=0 --Mdir $(@D)/obj \
-	  -f rtl/cvt.f $(COV_TOP_SV) $(COV_TOP_CPP) -o $(CURDIR)/$@ > $(@D)/build.log 2>&1 \
+	  -f rtl/cvt.f $(COV_TOP_SV) $(COV_TOP_CPP) -o $(abspath $@) > $(@D)/build.log 2>&1 \
 	  || { tail -n 30 $(@D)/build.log; exit 1; }
 
 $(COV_TOP_OPTION_BINS): $(COV_DIR)/top_%/cvt_tb: $(COV_TOP_DEPS)
@@ -96,7 +96,7 @@ $(COV_TOP_OPTION_BINS): $(COV_DIR)/top_%/cvt_tb: $(COV_TOP_DEPS)
 	@$(VERILATOR) $(COV_TOP_FLAGS) --Mdir $(@D)/obj \
 	  -CFLAGS "-DTB_HW_AD=$(call cov_top_param,$*,1) -DTB_SV48=$(call cov_top_param,$*,2) -DTB_NAPOT=$(call cov_top_param,$*,3)" \
 	  -GHwAd=$(call cov_top_param,$*,1) -GSv48=$(call cov_top_param,$*,2) -GNapot=$(call cov_top_param,$*,3) \
-	  -f rtl/cvt.f $(COV_TOP_SV) $(COV_TOP_CPP) -o $(CURDIR)/$@ > $(@D)/build.log 2>&1 \
+	  -f rtl/cvt.f $(COV_TOP_SV) $(COV_TOP_CPP) -o $(abspath $@) > $(@D)/build.log 2>&1 \
 	  || { tail -n 30 $(@D)/build.log; exit 1; }
 
 $(COV_DIR)/fault_%/Vtb_fault_unit: $(shell cat dv/fault_unit/tb.f) dv/fault_unit/tb.f
@@ -130,7 +130,7 @@ $(COV_DIR)/lsu_tb/lsu_tb: $(COV_LSU_DEPS)
 	@mkdir -p $(@D)
 	@echo "coverage build lsu_tb"
 	@$(VERILATOR) $(COV_LSU_FLAGS) --Mdir $(@D)/obj -f rtl/cvt_lsu.f $(COV_LSU_SV) $(COV_LSU_CPP) \
-	  -o $(CURDIR)/$@ > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
+	  -o $(abspath $@) > $(@D)/build.log 2>&1 || { tail -n 30 $(@D)/build.log; exit 1; }
 
 $(COV_LSU_UNIT_BINS): $(COV_LSU_RTL) $(wildcard dv/lsu_*/tb*.sv dv/lsu_*/tb*.f)
 	@mkdir -p $(@D)
