@@ -110,6 +110,7 @@ module tb_lsu_store;
   int       first_req_cycle = -1;
   int       cut = 0;
   int       trimmed = 0;
+  line_be_t store_be_sent = '0;
   int       loads_sent           [LsuSlots];
   int       sent_k               [LsuSlots] [$];
 
@@ -489,6 +490,9 @@ module tb_lsu_store;
             errors++;
           end
           sent++;
+          if (e.req.store) begin
+            store_be_sent = mem_req.be;
+          end
           if (!e.req.store) begin
             loads_sent[e.slot]++;
             sent_k[e.slot].push_back(e.first_k);
@@ -1069,6 +1073,86 @@ module tb_lsu_store;
       if (trimmed - trimmed_before != 1 - drop || cut - cut_before != drop) begin
         $error("deny in the cycle of the first offer: %0d trimmed, %0d dropped",
                trimmed - trimmed_before, cut - cut_before);
+        errors++;
+      end
+    end
+
+    // A deny of the second part of the last field meets a store as it leaves a stage: the
+    // request stage as its rows arrive, or the pack stage as it is first offered, with the
+    // memory ready or busy. The field's first part is cleared and the field below it is
+    // written alone, so the store enables bytes 52 to 59 only.
+    for (int stage = 0; stage < 3; stage++) begin
+      int       seg  [8];
+      int       field[8];
+      int       off  [8];
+      int       skip [8];
+      int       cut_before;
+      int       trimmed_before;
+      line_be_t keep;
+      test_name = $sformatf("deny as the store leaves the %s", (stage == 0) ? "request stage" :
+                            (stage == 1) ? "pack stage, memory ready" : "pack stage, memory busy");
+      cut_before = cut;
+      trimmed_before = trimmed;
+      store_be_sent = '0;
+      ready_percent = 100;
+      set_instr(1, 1'b1, 2, 3, 1);
+      sd_rows[1] = '0;
+      seg   = '{1, 1, 0, 0, 0, 0, 0, 0};
+      field = '{0, 1, 0, 0, 0, 0, 0, 0};
+      off   = '{52, 60, 0, 0, 0, 0, 0, 0};
+      skip  = '{0, 0, 0, 0, 0, 0, 0, 0};
+      push_elem(1, 1'b1, 2, seg, field, off, skip);
+      keep = '0;
+      for (int j = 52; j < 60; j++) begin
+        keep[j] = 1'b1;
+      end
+      while (drive_q.size() != 0 || req_valid) begin
+        @(negedge clk);
+      end
+      repeat (4) @(negedge clk);
+
+      // second part of field 3 under check
+      check_valid = 1'b1;
+      check_slot = 1;
+      check_k = 9'd3;
+      if (stage != 0) begin
+        sd_rows[1] = '1;
+      end
+      if (stage == 2) begin
+        ready_percent = 0;
+      end
+      #1;
+      if ((rd_en != '0) != (stage != 0) || mem_valid) begin
+        $error("%s: store read %0b and offered %0b in the check cycle", test_name, rd_en != '0,
+               mem_valid);
+        errors++;
+      end
+
+      // answered and found denied
+      @(negedge clk);
+      check_valid = 1'b0;
+      pmp_deny = 1'b1;
+      deny_valid = 1'b1;
+      deny_slot = 1;
+      deny_k = 9'd3;
+      if (stage == 0) begin
+        sd_rows[1] = '1;
+      end
+      #1;
+      if ((rd_en != '0) != (stage == 0) || mem_valid != (stage != 0) ||
+          (stage != 0 && mem_ready != (stage == 1))) begin
+        $error("%s: store read %0b and offered %0b in the deny cycle", test_name, rd_en != '0,
+               mem_valid);
+        errors++;
+      end
+      @(negedge clk);
+      pmp_deny = 1'b0;
+      deny_valid = 1'b0;
+      ready_percent = 100;
+      drain(test_name);
+      if (trimmed - trimmed_before != 1 || cut != cut_before || store_be_sent !== keep) begin
+        $error("%s: %0d trimmed, %0d dropped, bytes %h sent", test_name, trimmed - trimmed_before,
+               cut - cut_before, store_be_sent);
         errors++;
       end
     end
