@@ -638,6 +638,13 @@ transfers happen:
 A broken port rule fails the test without stopping it, so the run shows how
 far the fault reaches.
 
+A retired instruction may still owe operand requests when its program has
+drained. Its tag is never given again in that run, so the requests are not
+yet due. The run goes on until the instruction owes none, or until 100 cycles
+have passed without an operand request or answer, and the requests not made
+by then are printed and accepted. An instruction that ends owing requests
+without a completion record still fails.
+
 Tests
 ~~~~~
 

@@ -23,6 +23,7 @@ namespace lsum {
 class PortRules {
  public:
   std::function<void(const std::string &)> fail;
+  std::function<void(const std::string &)> note;
 
   // core side
   void accept(uint64_t cycle, unsigned tag, const Plan &plan, const std::string &name);
@@ -46,6 +47,7 @@ class PortRules {
   void operand_answered();
 
   unsigned late_requests() const { return late_requests_; }
+  bool owing() const;
 
  private:
   struct Reported {
@@ -203,12 +205,27 @@ inline void PortRules::reset() {
   offer_ = Fit();
 }
 
+// An instruction owes its operand requests only until its tag is given again, so one whose
+// completion record was offered and whose tag the run never gives again may end owing some.
 inline void PortRules::finish() {
   for (const auto &s : holder_) {
     if (!s || s->killed) continue;
     std::string left = missing(*s);
-    if (!left.empty()) report(text("%s ended having %s", s->name.c_str(), left.c_str()));
+    if (left.empty()) continue;
+    if (!s->completed) {
+      report(text("%s ended having %s", s->name.c_str(), left.c_str()));
+    } else if (note) {
+      note(text("%s ended after its completion record having %s, and its tag was not given again", s->name.c_str(),
+                left.c_str()));
+    }
   }
+}
+
+// some instruction that was not killed still owes an operand request
+inline bool PortRules::owing() const {
+  for (const auto &s : holder_)
+    if (s && !s->killed && !missing(*s).empty()) return true;
+  return false;
 }
 
 inline std::string PortRules::missing(const Slot &s) const {

@@ -321,6 +321,24 @@ void port_rules() {
              seen[1].find("requested again in cycle 4 with no fault") != std::string::npos &&
              seen[2].find("requested 2 of its 4 index registers") != std::string::npos,
          "rules: index order, a refetch before any fault, and a short index group");
+
+  // a retired gather may end the run owing index registers, but its tag is not given again until it owes none
+  seen.clear();
+  std::vector<std::string> notes;
+  rules.note = [&](const std::string &m) { notes.push_back(m); };
+  rules.reset();
+  rules.accept(1, 3, plan(gather, ops, env), "retired gather");
+  rules.operand_taken(3, 1, 0);
+  rules.operand_answered();
+  rules.translation_fault(4, 3, 0);
+  rules.completion_offered(6, 3);
+  rules.finish();
+  expect(seen.empty() && notes.size() == 1 && notes[0].find("requested 1 of its 4 index registers") != std::string::npos,
+         "rules: a retired gather whose tag is not given again ends owing index registers");
+  rules.accept(9, 3, plan(in, ops, env), "next");
+  expect(seen.size() == 1 && seen[0].find("after retired gather requested 1 of its 4 index registers") !=
+                                 std::string::npos,
+         "rules: the retired gather's tag given again before its index registers");
 }
 
 }  // namespace

@@ -359,6 +359,7 @@ class Harness {
   // operands
   std::deque<OpData> opq_;
   uint64_t op_due_ = 0;
+  uint64_t operand_moved_ = 0;  // last operand request or data transfer
 
   // offers of the block, for stability and kill checks
   struct Held {

@@ -20,6 +20,7 @@ namespace {
 constexpr unsigned kIdxW = 9;
 constexpr unsigned kPaW = 56;
 constexpr unsigned kPsW = 3;
+constexpr uint64_t kOwedWait = 100;
 
 uint64_t low(unsigned width) { return width >= 64 ? ~0ull : (1ull << width) - 1; }
 
@@ -135,6 +136,7 @@ Harness::Harness(const std::string &test_name, uint64_t seed)
   ctxp_->fatalOnError(false);
   trace_ = std::getenv("LSU_TB_TRACE") != nullptr;
   rules_.fail = [this](const std::string &msg) { fail_rule(msg); };
+  rules_.note = [this](const std::string &msg) { std::printf("%s: %s\n", name.c_str(), msg.c_str()); };
   dut_ = std::make_unique<Vlsu_tb_top>(ctxp_.get(), "tb");
   if (sizeof(dut_->result_pa_i) != 8 * kPaW / 8 || sizeof(dut_->elem_idx_o) != 12)
     fail("port widths differ from the ones the testbench packs");
@@ -392,6 +394,11 @@ bool Harness::finish() {
                 dispatch_));
     dump();
   }
+
+  // A retired instruction can request the operands it owes until its tag is given again, which
+  // the end of a run never does. The run goes on while such requests keep coming, so that they
+  // are checked, and the port rules accept the ones never made.
+  run_until([&] { return !rules_.owing() || (idle() && cycle > operand_moved_ + kOwedWait); }, knobs.max_cycles);
   run(20);
   rules_.finish();
 
@@ -999,6 +1006,7 @@ void Harness::update(const Sample &s) {
     if (s.opreq_ready) {
       rules_.operand_taken(s.opreq_tag, s.opreq_kind, s.opreq_vreg);
       operand_request(s);
+      operand_moved_ = cycle;
       moved = true;
     }
   }
@@ -1006,6 +1014,7 @@ void Harness::update(const Sample &s) {
     opq_.front().op->operand_cycle = cycle;
     opq_.pop_front();
     rules_.operand_answered();
+    operand_moved_ = cycle;
     moved = true;
   }
 
