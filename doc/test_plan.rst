@@ -749,6 +749,34 @@ operations, about a quarter of them scalar, and ``random_long`` holds 3,000. ``m
        must be requested and answered before the tag is given again
    * - ``store_rows_evl0``, ``store_rows_vstart_at_evl``
      - the same with unmasked stores of evl 0, and with vstart at evl 2
+   * - ``deny_held_load``, ``deny_held_store``
+     - a strided access of one 8-byte field (base 0x4000213c, stride 0x40)
+       that is split at a line, with its second part PMP-denied and an older
+       scalar store that keeps the access's ordering input low for 60 cycles.
+       No request with a byte of field 0 may be first offered in or after the
+       cycle in which the deny of the second part is answered, and the access
+       traps at field 0 with the PMP access cause and the second part's
+       address as tval
+   * - ``deny_lid_stall``
+     - a strided load of 64 such fields with 40-cycle memory. The first
+       part of field ``load_ids`` / 2 is the first read that must wait for a
+       load identifier, its second part is denied, and the same checks apply
+       at that field
+   * - ``error_queue_stall``
+     - 20 runs of the load of ``resp_error_cut_backpressure`` behind a
+       four-line store. The memory port takes no request from the take of the
+       error line's request until four cycles after its error response, and
+       the younger load or the faulting load is killed after the error
+       response, or the faulting load before it. No line above the error may
+       be first offered after the error response
+   * - ``index_after_record``, ``index_after_record_wrap``
+     - an unordered gather of 64 fields over 8 index registers whose field 0
+       is PMP-denied, with operand data 20 cycles after each request, so that
+       the smaller configurations request part of the index group after the
+       completion record. It must trap at field 0 with cause 5 and the
+       field's address as tval. The second test then sends four loads, and
+       the fourth gets the gather's tag, which must follow every index
+       register's request and answer
 
 Design review cases
 ~~~~~~~~~~~~~~~~~~~

@@ -124,6 +124,7 @@ struct VecOp {
   unsigned data_asked = 0;
   std::array<uint64_t, lsum::kGroupRegs> data_cycle{};  // transfer of each store data row request
   unsigned index_next = 0;
+  std::array<uint64_t, lsum::kGroupRegs> index_cycle{};  // first transfer of each index register request
   unsigned index_refetches = 0;
   uint64_t refetch_cycle = 0;
   uint64_t operand_cycle = 0;
@@ -206,6 +207,7 @@ class Harness {
   uint64_t memory(uint64_t pa) const;
   void poke(uint64_t pa, uint8_t v);
   const std::vector<std::unique_ptr<VecOp>> &vec_ops() const { return vecs_; }
+  unsigned load_ids() const { return load_ids_; }
 
   // outputs seen in the last cycle
   bool instr_ready_seen = false;
@@ -216,18 +218,27 @@ class Harness {
   uint64_t kills = 0;
   uint64_t flushes = 0;
 
-  // load requests and responses taken, while log_memory is set
+  // memory requests and load responses taken, and PMP answers, while log_memory is set
   struct MemEvent {
     uint64_t cycle = 0;
     bool response = false;
+    bool store = false;
     bool err = false;
     uint64_t line = 0;
     uint64_t be = 0;
     unsigned lid = 0;
     uint64_t offered = 0;  // first offer of a request
   };
+  struct PmpEvent {
+    uint64_t cycle = 0;  // the answer
+    uint64_t pa = 0;
+    unsigned count = 0;
+    bool store = false;
+    bool denied = false;
+  };
   bool log_memory = false;
   std::vector<MemEvent> mem_log;
+  std::vector<PmpEvent> pmp_log;
 
  private:
   struct Sample;

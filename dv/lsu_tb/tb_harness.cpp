@@ -1037,13 +1037,15 @@ void Harness::update(const Sample &s) {
 
   // data cache, with the PMP answer of this cycle first
   if (pmp_pending_ && pmp_deny_next_) rules_.pmp_denied(cycle, pmp_pa_, pmp_count_, pmp_store_);
+  if (pmp_pending_ && log_memory) pmp_log.push_back({cycle, pmp_pa_, pmp_count_, pmp_store_, pmp_deny_next_});
   if (s.mem_req_valid) {
     bool fresh = held_mem_.since == cycle;
     if (fresh) rules_.memory_offer(cycle, s.mem_store, s.mem_line, s.mem_be);
     if (s.mem_req_ready) {
       rules_.memory_taken(s.mem_store, s.mem_lid);
       mem_request(s, fresh);
-      if (log_memory && !s.mem_store) mem_log.push_back({cycle, false, false, s.mem_line, s.mem_be, s.mem_lid, held_mem_.since});
+      if (log_memory)
+        mem_log.push_back({cycle, false, s.mem_store, false, s.mem_line, s.mem_be, s.mem_lid, held_mem_.since});
       moved = true;
     } else if (fresh) {
       mem_request(s, true);
@@ -1052,7 +1054,7 @@ void Harness::update(const Sample &s) {
   }
   if (rsp_valid_ && s.mem_rsp_ready) {
     trace(format("response lid %u%s", rsp_.lid, rsp_.err ? " error" : ""));
-    if (log_memory) mem_log.push_back({cycle, true, rsp_.err, rsp_.line, rsp_.be, rsp_.lid, cycle});
+    if (log_memory) mem_log.push_back({cycle, true, false, rsp_.err, rsp_.line, rsp_.be, rsp_.lid, cycle});
 
     // the cycle in which a load learns of its reported response error, and of each row's
     // responses. A line that two loads read alike counts for both.
@@ -1265,6 +1267,7 @@ void Harness::operand_request(const Sample &s) {
       if (!in.indexed()) fail(format("index request of instruction %u, which is not indexed", op->id));
       if (s.opreq_vreg >= (1u << in.idx_emul)) fail(format("index request of register %u of instruction %u", s.opreq_vreg, op->id));
       if (s.opreq_vreg == op->index_next) {
+        if (s.opreq_vreg < lsum::kGroupRegs) op->index_cycle[s.opreq_vreg] = cycle;
         op->index_next++;
       } else if (s.opreq_vreg > op->index_next) {
         fail(format("index register %u of instruction %u requested out of order", s.opreq_vreg, op->id));

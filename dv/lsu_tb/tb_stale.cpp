@@ -125,7 +125,7 @@ void late_requests(Harness &h, const Case &c) {
     }
   unsigned late = 0, written = 0;
   for (const Harness::MemEvent &m : h.mem_log) {
-    if (m.response || m.line <= fault_line || m.line > last_line) continue;
+    if (m.response || m.store || m.line <= fault_line || m.line > last_line) continue;
     if (m.cycle < taken || m.cycle > v.retire_cycle) continue;
     ++late;
     for (const lsum::Field &f : v.plan.fields)
