@@ -20,6 +20,7 @@ namespace {
 constexpr unsigned kIdxW = 9;
 constexpr unsigned kPaW = 56;
 constexpr unsigned kPsW = 3;
+constexpr uint64_t kOwedWait = 100;
 
 uint64_t low(unsigned width) { return width >= 64 ? ~0ull : (1ull << width) - 1; }
 
@@ -135,6 +136,7 @@ Harness::Harness(const std::string &test_name, uint64_t seed)
   ctxp_->fatalOnError(false);
   trace_ = std::getenv("LSU_TB_TRACE") != nullptr;
   rules_.fail = [this](const std::string &msg) { fail_rule(msg); };
+  rules_.note = [this](const std::string &msg) { std::printf("%s: %s\n", name.c_str(), msg.c_str()); };
   dut_ = std::make_unique<Vlsu_tb_top>(ctxp_.get(), "tb");
   if (sizeof(dut_->result_pa_i) != 8 * kPaW / 8 || sizeof(dut_->elem_idx_o) != 12)
     fail("port widths differ from the ones the testbench packs");
@@ -392,6 +394,11 @@ bool Harness::finish() {
                 dispatch_));
     dump();
   }
+
+  // A retired instruction can request the operands it owes until its tag is given again, which
+  // the end of a run never does. The run goes on while such requests keep coming, so that they
+  // are checked, and the port rules accept the ones never made.
+  run_until([&] { return !rules_.owing() || (idle() && cycle > operand_moved_ + kOwedWait); }, knobs.max_cycles);
   run(20);
   rules_.finish();
 
@@ -999,6 +1006,7 @@ void Harness::update(const Sample &s) {
     if (s.opreq_ready) {
       rules_.operand_taken(s.opreq_tag, s.opreq_kind, s.opreq_vreg);
       operand_request(s);
+      operand_moved_ = cycle;
       moved = true;
     }
   }
@@ -1006,6 +1014,7 @@ void Harness::update(const Sample &s) {
     opq_.front().op->operand_cycle = cycle;
     opq_.pop_front();
     rules_.operand_answered();
+    operand_moved_ = cycle;
     moved = true;
   }
 
@@ -1028,13 +1037,15 @@ void Harness::update(const Sample &s) {
 
   // data cache, with the PMP answer of this cycle first
   if (pmp_pending_ && pmp_deny_next_) rules_.pmp_denied(cycle, pmp_pa_, pmp_count_, pmp_store_);
+  if (pmp_pending_ && log_memory) pmp_log.push_back({cycle, pmp_pa_, pmp_count_, pmp_store_, pmp_deny_next_});
   if (s.mem_req_valid) {
     bool fresh = held_mem_.since == cycle;
     if (fresh) rules_.memory_offer(cycle, s.mem_store, s.mem_line, s.mem_be);
     if (s.mem_req_ready) {
       rules_.memory_taken(s.mem_store, s.mem_lid);
       mem_request(s, fresh);
-      if (log_memory && !s.mem_store) mem_log.push_back({cycle, false, false, s.mem_line, s.mem_be, s.mem_lid, held_mem_.since});
+      if (log_memory)
+        mem_log.push_back({cycle, false, s.mem_store, false, s.mem_line, s.mem_be, s.mem_lid, held_mem_.since});
       moved = true;
     } else if (fresh) {
       mem_request(s, true);
@@ -1043,7 +1054,7 @@ void Harness::update(const Sample &s) {
   }
   if (rsp_valid_ && s.mem_rsp_ready) {
     trace(format("response lid %u%s", rsp_.lid, rsp_.err ? " error" : ""));
-    if (log_memory) mem_log.push_back({cycle, true, rsp_.err, rsp_.line, rsp_.be, rsp_.lid, cycle});
+    if (log_memory) mem_log.push_back({cycle, true, false, rsp_.err, rsp_.line, rsp_.be, rsp_.lid, cycle});
 
     // the cycle in which a load learns of its reported response error, and of each row's
     // responses. A line that two loads read alike counts for both.
@@ -1256,6 +1267,7 @@ void Harness::operand_request(const Sample &s) {
       if (!in.indexed()) fail(format("index request of instruction %u, which is not indexed", op->id));
       if (s.opreq_vreg >= (1u << in.idx_emul)) fail(format("index request of register %u of instruction %u", s.opreq_vreg, op->id));
       if (s.opreq_vreg == op->index_next) {
+        if (s.opreq_vreg < lsum::kGroupRegs) op->index_cycle[s.opreq_vreg] = cycle;
         op->index_next++;
       } else if (s.opreq_vreg > op->index_next) {
         fail(format("index register %u of instruction %u requested out of order", s.opreq_vreg, op->id));
