@@ -262,7 +262,7 @@ module cvt_lsu_store
     end
   end
 
-  // a deny faults the request in the second issue stage, so it never meets a take
+  // issue faults or cuts its own request at a deny, so a deny never reaches a take
   assign take_cut = reaches(err_now, req_i.slot, req_i.first_k);
   assign s1_cut = reaches(
       err_now, s1_req_q.slot, s1_span_q.first_k
@@ -804,7 +804,8 @@ module cvt_lsu_store
     end
   end
 
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_take |-> !deny_valid_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_take |-> !reaches(deny_now, req_i.slot, take_span.last_k));
   assert property (@(posedge clk_i) disable iff (!rst_ni) req_take |-> take_fits);
   assert property (@(posedge clk_i) disable iff (!rst_ni) s1_valid_q |-> s1_fits);
   assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> s2_fits);
