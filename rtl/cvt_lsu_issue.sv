@@ -379,6 +379,10 @@ module cvt_lsu_issue
   logic                      i2_replay;
   logic                      i2_above;
   logic                      i2_first_past;
+  logic                      i2_cut;
+  logic                      i2_trim;
+  logic                      i1_first_past;
+  logic                      i1_fault;
   logic                      i2_live;
   logic                      i2_ok;
   logic                      i2_send;
@@ -392,6 +396,17 @@ module cvt_lsu_issue
 
   assign i2_limit = limit[i2_data_q.req.slot];
   assign i2_deny  = i2_fresh_q ? pmp_deny_i : i2_deny_q;
+
+  // part kept in I1 and a deny found in either stage
+  logic      check_stay_q;
+  elem_idx_t check_k_q;
+  logic      check_drop_q;
+  logic      check_trim_q;
+  logic      deny_found;
+  tag_t      deny_slot;
+  elem_idx_t deny_k;
+  logic      deny_store;
+  logic      deny_part2;
 
   // Each fault source is compared on its own rather than through the minimum, which
   // keeps the chain of compares off the path into the builder and the group. A response
@@ -410,16 +425,33 @@ module cvt_lsu_issue
         || (err_limit_valid_i[slot] && i2_data_q.k_last >= err_limit_k_i[slot]);
   end
 
+  always_comb begin
+    tag_t slot;
+    slot = i1_data_q.req.slot;
+    i1_first_past = (slot_i[slot].fault && check_k_q >= slot_i[slot].fault_k)
+        || (squash_q[slot] && check_k_q >= squash_k_q[slot])
+        || (denied_q[slot] && check_k_q >= denied_k_q[slot])
+        || (err_limit_valid_i[slot] && check_k_q >= err_limit_k_i[slot]);
+  end
+
+  // A part that waits in I1 is checked again in every cycle, and while I1 keeps it, each
+  // answer is for that part. A deny of a single part faults it in I1 at its first answer,
+  // because the request ahead of it in I2 may wait for as long as the part does. The cut
+  // that the deny makes in I2 was compared a cycle ahead, as for the store path.
+  assign i1_fault = check_stay_q && pmp_deny_i && !killed[i1_data_q.req.slot] && !i1_first_past;
+  assign i2_cut = i1_fault && check_drop_q;
+  assign i2_trim = i1_fault && check_trim_q;
+
   // A load offered at the memory port stays offered until it is taken, whatever the kills
   // and fault limits do meanwhile. A request offered to the store path is checked again in
   // every cycle until it is taken, so a kill or a new fault can still drop or cut it.
   assign i2_live = i2_q && !i2_held_q;
-  assign i2_drop = i2_live && (killed[i2_data_q.req.slot] || i2_first_past);
+  assign i2_drop = i2_live && (killed[i2_data_q.req.slot] || i2_first_past || i2_cut);
   assign i2_fault = i2_live && !i2_drop && i2_deny && !i2_data_q.multi;
-  assign i2_replay = i2_live && !i2_drop && (i2_deny || i2_above) && i2_data_q.multi;
+  assign i2_replay = i2_live && !i2_drop && (i2_deny || i2_above || i2_trim) && i2_data_q.multi;
   assign need_credit = !i2_data_q.req.store && (i2_data_q.req.kind == ReqSeg);
   assign credit_any = credit_q != '0;
-  assign i2_ok       = i2_held_q || (i2_live && !i2_drop && !i2_deny && !i2_above
+  assign i2_ok       = i2_held_q || (i2_live && !i2_drop && !i2_deny && !i2_above && !i2_trim
                      && ord_q[i2_data_q.req.slot] && (i2_data_q.req.store || lid_any)
                      && (!need_credit || credit_any));
   assign i2_send = i2_ok && req_ready_i;
@@ -453,8 +485,8 @@ module cvt_lsu_issue
   logic   replay_stop;
   logic   held_take;
 
-  assign i1_to_i2   = i1_q && (!i2_q || i2_leave) && !i2_replay;
-  assign i1_to_held = i1_q && i2_replay;
+  assign i1_to_i2   = i1_q && !i1_fault && (!i2_q || i2_leave) && !i2_replay;
+  assign i1_to_held = i1_q && !i1_fault && i2_replay;
   assign i1_load_ok = (!i1_q || i1_to_i2) && !i2_replay;
   assign build_ok   = i1_load_ok && !replay_q && !held_q;
 
@@ -493,7 +525,7 @@ module cvt_lsu_issue
       (replay_be_q != '0);
 
   assign replay_stop = replay_q && (killed[replay_data_q.req.slot] || !replay_left
-                                 || (i2_fault && i2_data_q.req.slot == replay_data_q.req.slot));
+                                 || (deny_found && deny_slot == replay_data_q.req.slot));
   assign replay_take = replay_q && !replay_stop && i1_load_ok;
   assign held_take = !replay_q && held_q && i1_load_ok;
 
@@ -556,6 +588,13 @@ module cvt_lsu_issue
     i2_next.k_last = i2_next_k_last;
     i2_next.multi  = i2_next_multi;
   end
+
+  // the stage is picked from a register, which keeps the answer off the select
+  assign deny_found = i2_fault || i1_fault;
+  assign deny_slot  = check_stay_q ? i1_data_q.req.slot : i2_data_q.req.slot;
+  assign deny_k     = check_stay_q ? check_k_q : i2_data_q.req.first_k;
+  assign deny_store = check_stay_q ? i1_data_q.req.store : i2_data_q.req.store;
+  assign deny_part2 = check_stay_q ? i2_next_req.first_part2 : i2_data_q.req.first_part2;
 
   // rows below the first segment of a request that leaves
   // an instruction is read a few fields at a time
@@ -639,6 +678,10 @@ module cvt_lsu_issue
       i2_deny_q         <= 1'b0;
       i2_held_q         <= 1'b0;
       i2_lid_q          <= '0;
+      check_stay_q      <= 1'b0;
+      check_k_q         <= '0;
+      check_drop_q      <= 1'b0;
+      check_trim_q      <= 1'b0;
       replay_q          <= 1'b0;
       replay_data_q     <= '0;
       replay_parts_q    <= '0;
@@ -672,10 +715,9 @@ module cvt_lsu_issue
         squash_q[group_squash_slot]   <= 1'b1;
         squash_k_q[group_squash_slot] <= group_squash_k;
       end
-      if (i2_fault && (!denied_q[i2_data_q.req.slot]
-                       || i2_data_q.req.first_k < denied_k_q[i2_data_q.req.slot])) begin
-        denied_q[i2_data_q.req.slot]   <= 1'b1;
-        denied_k_q[i2_data_q.req.slot] <= i2_data_q.req.first_k;
+      if (deny_found && (!denied_q[deny_slot] || deny_k < denied_k_q[deny_slot])) begin
+        denied_q[deny_slot]   <= 1'b1;
+        denied_k_q[deny_slot] <= deny_k;
       end
       // arming in ring order
       if (walk_start || arm_skip) begin
@@ -697,9 +739,13 @@ module cvt_lsu_issue
         i1_q      <= 1'b1;
         i1_data_q <= i1_next;
         pmp_q     <= i1_pmp_next;
-      end else if (i1_to_i2 || i1_to_held) begin
+      end else if (i1_to_i2 || i1_to_held || i1_fault) begin
         i1_q <= 1'b0;
       end
+      check_stay_q <= check_valid_o && !i1_to_i2 && !i1_to_held && !i1_fault;
+      check_k_q    <= check_k_o;
+      check_drop_q <= check_drop_o;
+      check_trim_q <= check_trim_o;
 
       // stage 2
       i2_fresh_q <= i1_to_i2;
@@ -747,13 +793,13 @@ module cvt_lsu_issue
       credit_q <= credit_q - SegCreditW'(i2_send && need_credit) + SegCreditW'(seg_credit_ret_i);
 
       // faults found here
-      iss_fault_valid_q <= i2_fault;
-      if (i2_fault) begin
+      iss_fault_valid_q <= deny_found;
+      if (deny_found) begin
         iss_fault_q            <= '0;
-        iss_fault_q.slot       <= i2_data_q.req.slot;
-        iss_fault_q.k          <= i2_data_q.req.first_k;
-        iss_fault_q.cause      <= i2_data_q.req.store ? LsuCauseStoreAccess : LsuCauseLoadAccess;
-        iss_fault_q.part2      <= i2_data_q.req.first_part2;
+        iss_fault_q.slot       <= deny_slot;
+        iss_fault_q.k          <= deny_k;
+        iss_fault_q.cause      <= deny_store ? LsuCauseStoreAccess : LsuCauseLoadAccess;
+        iss_fault_q.part2      <= deny_part2;
         iss_fault_q.tval_valid <= 1'b0;
       end
 
@@ -786,9 +832,9 @@ module cvt_lsu_issue
   assign rec_o             = rec_q;
   assign iss_fault_valid_o = iss_fault_valid_q;
   assign iss_fault_o       = iss_fault_q;
-  assign deny_valid_o      = i2_fault;
-  assign deny_slot_o       = i2_data_q.req.slot;
-  assign deny_k_o          = i2_data_q.req.first_k;
+  assign deny_valid_o      = deny_found;
+  assign deny_slot_o       = deny_slot;
+  assign deny_k_o          = deny_k;
 
   // part under PMP check and the request in stage 2, for cuts in the cycle of the answer
   logic check_i2;
@@ -810,6 +856,38 @@ module cvt_lsu_issue
   rows_t     [LsuSlots-1:0] rows_past_q;
   logic                     alloc_past_q;
   tag_t                     alloc_slot_past_q;
+
+  // single-part denies answered so far, taken from the check port alone
+  logic                     answer_check_q;
+  tag_t                     answer_slot_q;
+  elem_idx_t                answer_k_q;
+  logic                     answer_deny;
+  tag_mask_t                deny_seen_q;
+  elem_idx_t [LsuSlots-1:0] deny_seen_k_q;
+
+  assign answer_deny = answer_check_q && pmp_deny_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_check_q <= 1'b0;
+      answer_slot_q  <= '0;
+      answer_k_q     <= '0;
+      deny_seen_q    <= '0;
+      deny_seen_k_q  <= '0;
+    end else begin
+      answer_check_q <= check_valid_o;
+      answer_slot_q  <= check_slot_o;
+      answer_k_q     <= check_k_o;
+      if (answer_deny && (!deny_seen_q[answer_slot_q]
+                          || answer_k_q < deny_seen_k_q[answer_slot_q])) begin
+        deny_seen_q[answer_slot_q]   <= 1'b1;
+        deny_seen_k_q[answer_slot_q] <= answer_k_q;
+      end
+      if (alloc_valid_i) begin
+        deny_seen_q[alloc_slot_i] <= 1'b0;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -855,6 +933,16 @@ module cvt_lsu_issue
   assert property (@(posedge clk_i) disable iff (!rst_ni) i2_send && need_credit |-> credit_any);
   a_replay_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) i2_replay |-> !replay_q && !held_q);
+  a_deny_one_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(i1_fault && i2_fault));
+  a_req_below_deny :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   i2_ok && !i2_held_q && deny_seen_q[i2_data_q.req.slot] |->
+                   i2_data_q.k_last < deny_seen_k_q[i2_data_q.req.slot]);
+  a_req_below_deny_now :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   i2_ok && !i2_held_q && answer_deny && answer_slot_q == i2_data_q.req.slot |->
+                   i2_data_q.k_last < answer_k_q);
   a_mask_ready :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    walk_start && slot_instr_i[arm_ptr_q].masked |-> mask_valid_i[arm_ptr_q]);
