@@ -33,6 +33,7 @@ module tb_lsu_issue;
   logic                        pmp_valid;
   lsu_pmp_req_t                pmp;
   logic                        pmp_deny;
+  lsu_pmp_req_t                pmp_prev;
   tag_mask_t                   ord_clear;
   tag_mask_t                   err_valid;
   elem_idx_t    [LsuSlots-1:0] err_k;
@@ -118,6 +119,12 @@ module tb_lsu_issue;
   int                fault_page   [logic      [51:0]];
   logic       [55:0] deny_lo;
   logic       [55:0] deny_hi;
+  logic       [55:0] kill_pa;
+  int                kill_inst;
+  logic              kill_now;
+  logic       [55:0] ord_pa;
+  int                ord_inst;
+  logic              ord_now;
   int                ready_pct;
   int                result_pct;
   int                split_pct;
@@ -160,6 +167,10 @@ module tb_lsu_issue;
   logic  passed         [MaxInstr];
   int    loads_sent     [MaxInstr];
   int    error_k        [MaxInstr];
+  int    answer_k       [MaxInstr];
+  int    answer_cycle   [MaxInstr];
+  int    report_k       [MaxInstr];
+  int    report_cycle   [MaxInstr];
   int    inst_of        [LsuSlots];
   int    last_inst;
   int    stat_requests;
@@ -600,16 +611,21 @@ module tb_lsu_issue;
   task automatic check_instruction(int n);
     int   limit;
     int   expected [logic [64:0]];
+    int   optional [logic [64:0]];
     int   performed[logic [64:0]];
     logic relaxed;
     relaxed = (t_kill[n] >= 0) || (t_inject_k[n] >= 0) || (error_k[n] >= 0);
     limit   = e_parts[n].size();
     if (e_pmp_part[n] >= 0) limit = e_pmp_part[n];
     for (int p = 0; p < limit; p++) begin
+      logic may;
       if (t_inject_k[n] >= 0 && e_parts[n][p].k >= t_inject_k[n]) break;
       if (error_k[n] >= 0 && e_parts[n][p].k >= error_k[n]) break;
+      // the first part of a denied field is sent only if it was offered before the answer
+      may = e_pmp_part[n] >= 0 && e_parts[n][p].k == e_parts[n][e_pmp_part[n]].k;
       for (int b = 0; b < e_parts[n][p].len; b++) begin
-        expected[{e_parts[n][p].k[8:0], pa_of(e_parts[n][p].va+64'(b))}]++;
+        if (may) optional[{e_parts[n][p].k[8:0], pa_of(e_parts[n][p].va+64'(b))}]++;
+        else expected[{e_parts[n][p].k[8:0], pa_of(e_parts[n][p].va+64'(b))}]++;
       end
     end
     foreach (expected[key]) begin
@@ -623,7 +639,7 @@ module tb_lsu_issue;
     end
     performed = seen[n];
     foreach (performed[key]) begin
-      if (!relaxed && !expected.exists(key) || performed[key] > 1) begin
+      if (!relaxed && !expected.exists(key) && !optional.exists(key) || performed[key] > 1) begin
         $error("%s: instruction %0d field %0d byte %h performed %0d times, not expected", scenario,
                n, key[64:56], key[55:0], performed[key]);
         errors++;
@@ -680,6 +696,47 @@ module tb_lsu_issue;
     deny_prev = deny_valid;
     deny_slot_prev = deny_slot;
     deny_k_prev = deny_k;
+    if (deny_valid && report_cycle[inst_of[deny_slot]] < 0) begin
+      report_cycle[inst_of[deny_slot]] = cycle;
+      report_k[inst_of[deny_slot]] = int'(deny_k);
+    end
+
+    // A denied range that is exactly one part of one instruction in flight was the check of a
+    // request of that part alone, so its field counts as faulted from this cycle.
+    if (pmp_deny) begin
+      int hits;
+      int hit_n;
+      int hit_k;
+      hits = 0;
+      hit_n = 0;
+      hit_k = 0;
+      for (int s = 0; s < LsuSlots; s++) begin
+        int n;
+        n = inst_of[s];
+        if (!slot_busy[s]) continue;
+        foreach (e_parts[n][p]) begin
+          if (pa_of(e_parts[n][p].va) == pmp_prev.pa && e_parts[n][p].len == int'(pmp_prev.count))
+          begin
+            hits++;
+            hit_n = n;
+            hit_k = e_parts[n][p].k;
+            break;
+          end
+        end
+      end
+      if (hits == 1 && (answer_k[hit_n] < 0 || hit_k < answer_k[hit_n])) begin
+        answer_k[hit_n] = hit_k;
+        if (answer_cycle[hit_n] < 0) answer_cycle[hit_n] = cycle;
+      end
+    end
+    if (req_valid && !(offer_prev && !taken_prev && direct_prev)
+        && answer_k[inst_of[req.slot]] >= 0 && last_field(req) >= answer_k[inst_of[req.slot]]) begin
+      $error("%s: request of instruction %0d up to field %0d offered after a PMP deny at %0d",
+             scenario, inst_of[req.slot], last_field(req), answer_k[inst_of[req.slot]]);
+      errors++;
+    end
+    if (pmp_valid && kill_inst >= 0 && pmp.pa == kill_pa) kill_now = 1'b1;
+    if (pmp_valid && ord_inst >= 0 && pmp.pa == ord_pa) ord_now = 1'b1;
     if (req_valid && killed_seen[req.slot] && !(offer_prev && !taken_prev && direct_prev)) begin
       $error("%s: request of slot %0d offered after its kill was visible", scenario, req.slot);
       errors++;
@@ -882,6 +939,8 @@ module tb_lsu_issue;
       if (!slot_busy[s]) continue;
       if (cycle >= alloc_time[n] + t_ord[n]) ord_clear[s] = 1'b1;
       if (t_kill[n] >= 0 && cycle >= alloc_time[n] + t_kill[n]) slot[s].killed = 1'b1;
+      if (kill_now && n == kill_inst) slot[s].killed = 1'b1;
+      if (ord_now && n == ord_inst) ord_clear[s] = 1'b1;
       if (t_inject_k[n] >= 0 && cycle == alloc_time[n] + t_inject_at[n]
           && (!slot[s].fault || int'(slot[s].fault_k) > t_inject_k[n])) begin
         slot[s].fault   = 1'b1;
@@ -896,6 +955,8 @@ module tb_lsu_issue;
       next_plan++;
     end
 
+    kill_now  = 1'b0;
+    ord_now   = 1'b0;
     req_ready = ($urandom % 100) < ready_pct;
     if (!(offer_prev && !taken_prev && direct_prev)) path_empty = ($urandom % 100) < empty_pct;
     #0.2;
@@ -920,6 +981,7 @@ module tb_lsu_issue;
 
   always @(posedge clk) begin
     pmp_deny <= rst_n && pmp_valid && denied(pmp.pa, int'(pmp.count));
+    pmp_prev <= pmp;
     if (pmp_deny) stat_denies++;
   end
 
@@ -973,6 +1035,10 @@ module tb_lsu_issue;
     fault_page.delete();
     deny_lo = '1;
     deny_hi = '1;
+    kill_pa = '0;
+    kill_inst = -1;
+    ord_pa = '0;
+    ord_inst = -1;
     ready_pct = 80;
     result_pct = 70;
     split_pct = 20;
@@ -1033,6 +1099,8 @@ module tb_lsu_issue;
     credit_due.delete();
     credits_out = 0;
     killed_seen = '0;
+    kill_now = 1'b0;
+    ord_now = 1'b0;
     deny_prev = 1'b0;
     offer_prev = 1'b0;
     taken_prev = 1'b0;
@@ -1074,6 +1142,10 @@ module tb_lsu_issue;
       passed[n] = 1'b0;
       loads_sent[n] = 0;
       error_k[n] = -1;
+      answer_k[n] = -1;
+      answer_cycle[n] = -1;
+      report_k[n] = -1;
+      report_cycle[n] = -1;
       planned[n] = 1'b0;
       groups_left[n] = -1;
       groups_sent[n] = 0;
@@ -1292,6 +1364,143 @@ module tb_lsu_issue;
     deny_lo = pa_of(64'h0000_0000_0058_0052);
     deny_hi = deny_lo + 56'd4;
     run("pmp deny in a line of 32-bit fields");
+  endtask
+
+  // The deny of field k is reported in the cycle of its first answer, and no byte of field k
+  // or above is sent.
+  task automatic check_deny_prompt(int n, int k);
+    if (answer_cycle[n] < 0 || answer_k[n] != k) begin
+      $error("%s: no deny answered at field %0d", scenario, k);
+      errors++;
+    end else if (report_cycle[n] != answer_cycle[n] || report_k[n] != k) begin
+      $error("%s: deny at field %0d answered in cycle %0d, reported in cycle %0d at field %0d",
+             scenario, k, answer_cycle[n], report_cycle[n], report_k[n]);
+      errors++;
+    end
+    foreach (seen[n][key]) begin
+      if (int'(key[64:56]) >= k) begin
+        $error("%s: field %0d of instruction %0d sent", scenario, key[64:56], n);
+        errors++;
+        break;
+      end
+    end
+  endtask
+
+  // settings of the deny cases, with every port ready
+  task automatic deny_case();
+    clear_scenario();
+    ready_pct = 100;
+    result_pct = 100;
+    split_pct = 0;
+    empty_pct = 100;
+  endtask
+
+  // The ordering input of instruction n rises a number of cycles after allocation, or with no
+  // count given in the cycle after its range at va is first checked. The request of that
+  // range can then leave the second stage exactly when the part behind it gets its first
+  // answer.
+  task automatic hold_order(int n, int cycles, logic [63:0] va);
+    t_ord[n] = (cycles > 0) ? cycles : 1 << 30;
+    if (cycles == 0) begin
+      ord_inst = n;
+      ord_pa   = pa_of(va);
+    end
+  endtask
+
+  // The request holding the first part of a field waits in the second stage, for the
+  // ordering input or for a load identifier, while the second part waits alone in the first
+  // stage and is denied at every check.
+  task automatic pmp_deny_while_waiting();
+    lsu_instr_t ins;
+    ins = '0;
+    ins.form = FormStrided;
+    ins.eew = 2'd3;
+    ins.evl = evl_t'(1);
+    ins.stride = 64'd64;
+    for (int r = 0; r < 2; r++) begin
+      deny_case();
+      ins.base = 64'h0000_0000_0070_003c + 64'(r << 12);
+      add(ins);
+      hold_order(0, (r == 0) ? 60 : 0, ins.base);
+      add(unit_instr(1'b0, 3'd0, 2'd3, 2'd0, 8, 64'h0000_0000_0079_0000));
+      deny_lo = pa_of(ins.base + 64'd4);
+      deny_hi = deny_lo + 56'd4;
+      run((r == 0) ? "pmp deny of a second part, load waiting for the ordering input" :
+              "pmp deny of a second part, load ordered in the cycle of the answer");
+      check_deny_prompt(0, 0);
+    end
+
+    deny_case();
+    ins.store = 1'b1;
+    ins.base = 64'h0000_0000_0072_003c;
+    add(ins);
+    hold_order(0, 0, ins.base);
+    deny_lo = pa_of(64'h0000_0000_0072_0040);
+    deny_hi = deny_lo + 56'd4;
+    run("pmp deny of a second part, store ordered in the cycle of the answer");
+    check_deny_prompt(0, 0);
+
+    deny_case();
+    full_beats = 1'b1;
+    lid_fixed = 40;
+    ins.store = 1'b0;
+    ins.emul = 2'd3;
+    ins.evl = evl_t'(64);
+    ins.base = 64'h0000_0000_0073_003c;
+    add(ins);
+    deny_lo = pa_of(64'h0000_0000_0073_0440);
+    deny_hi = deny_lo + 56'd4;
+    run("pmp deny of a second part, load waiting for an identifier");
+    check_deny_prompt(0, 16);
+
+    // the waiting request also holds fields below the denied one, which are sent on replay
+    deny_case();
+    add(unit_instr(1'b0, 3'd0, 2'd3, 2'd0, 8, 64'h0000_0000_0074_0004));
+    hold_order(0, 0, 64'h0000_0000_0074_0004);
+    deny_lo = pa_of(64'h0000_0000_0074_0040);
+    deny_hi = deny_lo + 56'd4;
+    run("pmp deny of a second part, line of eight fields ordered in the cycle of the answer");
+    check_deny_prompt(0, 7);
+
+    deny_case();
+    full_beats = 1'b1;
+    ins = '0;
+    ins.form = FormStrided;
+    ins.nf = 3'd1;
+    ins.eew = 2'd2;
+    ins.evl = evl_t'(4);
+    ins.stride = 64'd256;
+    ins.base = 64'h0000_0000_0075_003a;
+    add(ins);
+    hold_order(0, 0, ins.base);
+    deny_lo = pa_of(64'h0000_0000_0075_0040);
+    deny_hi = deny_lo + 56'd2;
+    run("pmp deny of a second part, segment of two fields ordered in the cycle of the answer");
+    check_deny_prompt(0, 1);
+
+    // the slot is killed in the cycle of the first answer
+    deny_case();
+    ins = '0;
+    ins.form = FormStrided;
+    ins.eew = 2'd3;
+    ins.evl = evl_t'(1);
+    ins.stride = 64'd64;
+    ins.base = 64'h0000_0000_0076_003c;
+    add(ins);
+    t_ord[count-1] = 60;
+    t_kill[count-1] = 1 << 30;
+    kill_inst = count - 1;
+    kill_pa = pa_of(64'h0000_0000_0076_0040);
+    add(unit_instr(1'b0, 3'd0, 2'd3, 2'd0, 8, 64'h0000_0000_0077_0000));
+    deny_lo = kill_pa;
+    deny_hi = deny_lo + 56'd4;
+    run("pmp deny of a second part in the cycle of a kill");
+    if (answer_cycle[0] < 0 || iss_faults[0] != 0 || report_cycle[0] >= 0 || seen[0].size() != 0)
+    begin
+      $error("%s: killed instruction answered in cycle %0d, %0d faults, %0d bytes sent", scenario,
+             answer_cycle[0], iss_faults[0], seen[0].size());
+      errors++;
+    end
   endtask
 
   // slow memory: every identifier and every segment credit in use
@@ -1569,6 +1778,7 @@ module tb_lsu_issue;
     line_splits();
     pmp_denies();
     pmp_narrow_fields();
+    pmp_deny_while_waiting();
     order_and_kill();
     exhaustion();
     kill_in_replay();
