@@ -449,6 +449,16 @@ denied part faults. Replay costs a cycle per part and is rare, because PMP
 regions are normally much larger than a line. A single-part deny is also
 given to the store path on ``deny_*`` in the cycle it is found.
 
+A request that waits in I1 behind I2 is checked again in every cycle, and
+the answer for a single-part request that stayed in I1 is taken in I1. A
+deny faults that part there as it would in I2 and empties I1. In the same
+cycle the request waiting in I2, if it is of the same slot and not yet
+offered at the memory port, is dropped when its first field is at or above
+the denied field and replayed when only its later fields reach it. Issue
+takes both decisions from the comparison registered in the cycle of the
+check (``check_drop_o``, ``check_trim_o``), so the answer meets no new
+compare.
+
 I2 compares each request with the queue's fault of its slot, with its own
 squash and deny limits, and with the load path's lowest response error of
 the slot (``err_limit_*``). The load path registers that error at the end
@@ -513,9 +523,10 @@ field of their request and the line offset where the last field starts. In
 the cycle a fault is found, each of them compares it with these fields and
 registers the result, so the memory request valid sees no new compare. The
 request taken from I2 in that cycle is compared with a response error of the
-same cycle on its way in. A deny never meets it, because a deny faults the
-request in I2 itself. A fault at or below the first field sets the cut bit.
-A cut request is never passed on from the pack stage to the memory port. It
+same cycle on its way in. A deny never reaches it, because issue faults or
+cuts its own request at a deny in the cycle of the answer. A fault at or
+below the first field sets the cut bit. A cut request is never passed on
+from the pack stage to the memory port. It
 moves on to the head of the output queue and is dropped there as a killed
 load is, one a cycle, with its identifier on ``lid_drop_*`` when it is a
 load. A deny at the last field of a request, above its first field, clears
