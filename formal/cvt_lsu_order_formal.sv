@@ -360,8 +360,15 @@ module cvt_lsu_order_formal
         if (!req_store_i) assume (32'(req_lid_i) < LoadIds && !lid_busy_q[req_lid_i]);
         if (!req_held_direct_q) assume (!req_past_fault);
       end
-      // A deny faults the request that issue holds, which it does not offer.
-      if (deny_valid_i) assume (slots[deny_slot_i].valid && !req_valid_i);
+      // Issue faults or cuts its own request at a deny, so a request that it offers in that
+      // cycle has no field at or above the deny, unless it is a load held at the memory port.
+      if (deny_valid_i) begin
+        assume (slots[deny_slot_i].valid);
+        if (req_valid_i && !req_held_direct_q && req_slot_i == deny_slot_i) begin
+          assume (req.first_k < elem_idx_t'(deny_k_i) &&
+                  dut_store.take_span.last_k < elem_idx_t'(deny_k_i));
+        end
+      end
 
       for (int s = 0; s < LsuSlots; s++) begin
         if (ld_idle_i[s]) assume (!loads_out[s]);
@@ -604,6 +611,9 @@ module cvt_lsu_order_formal
   cover property (@(posedge clk_i) rst_ni && dut_store.out_drop && dut_store.out_q[0].store);
   deny_trim_c :
   cover property (@(posedge clk_i) rst_ni && (dut_store.out_trim & dut_store.out_valid_q) != '0);
+  deny_take_c :
+  cover property (@(posedge clk_i) rst_ni && deny_valid_i && dut_store.req_take &&
+      req_slot_i == deny_slot_i);
   cut_offered_c :
   cover property (@(posedge clk_i) rst_ni && mem_req_valid && !mem_req_ready_i &&
       dut_store.out_valid_q[0] && dut_store.out_offered_q && dut_store.out_cut_q[0]);
