@@ -773,3 +773,46 @@ architecture only.
      - Wording in Operands: such requests come until the tag is given
        again, are answered as any other, and their data is not used.
      - ``store_rows_after_record``, ``store_rows_evl0``
+
+Review of the RTL of the fault cut changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RTL of the same changes was then reviewed against the interface and the
+architecture, with cases worked cycle by cycle and confirmed by directed
+block tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - #
+     - failing case
+     - severity
+     - fix, or reason for none
+     - test or run
+   * - D1
+     - A strided load whose field straddles a line has the second part of
+       field k denied while the first part waits in I2 for its ordering
+       input or a load identifier. Issue took a PMP answer only for a
+       request that had just reached I2, so the part in I1 was checked
+       again every cycle and its denies ignored, and the first part was
+       offered after the deny was answered.
+     - high
+     - A deny of a single part that stays in I1 faults it there in the
+       cycle of the answer, and the request waiting in I2 is dropped, or
+       replayed part by part below the field, in the same cycle.
+     - ``deny_held_load``, ``deny_lid_stall``, the first-stage deny cases
+       of the issue testbench, ``random_reset`` seed 147
+   * - D2
+     - The interface let only a store or masked instruction request
+       operands after its completion record, while an indexed instruction
+       can also request index registers then.
+     - low
+     - Wording in Operands, which names all three.
+     - ``index_after_record``, ``index_after_record_wrap``
+   * - D3
+     - The interface did not say when each kind of fault counts as
+       reported for the memory port rule.
+     - low
+     - Wording in Memory port, as the port rule checker counts them.
+     - port rule checker of the block and system testbenches

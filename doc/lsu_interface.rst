@@ -588,14 +588,17 @@ Memory port
      - ``logic``
      - access error, with ``data`` ignored
 
-Every request has at least one byte enabled, and every enabled byte belongs
-to an active field below every fault of the instruction that was reported
-before the cycle in which the request is first offered. Only a load response error
-can be reported in that same cycle below a request that is then sent. A load
-identifier is used by one outstanding load at a time and is reused only
-after its response is transferred, so at most ``Cfg.load_ids`` loads are
-outstanding. A response whose identifier has no load outstanding is a
-protocol violation.
+Every request has at least one byte enabled, and every enabled byte belongs to
+an active field below every fault of the instruction that was reported before
+the cycle in which the request is first offered. Only a load response error
+can be reported in that same cycle below a request that is then sent. A
+translation record with Trap or Trim is reported at its transfer, a PMP deny
+of a request of one part at its answer, a load response error at its transfer
+(at the lowest field of its request) and a wrapping field at the instruction's
+acceptance. A load identifier is used by one outstanding load at a time and is
+reused only after its response is transferred, so at most ``Cfg.load_ids``
+loads are outstanding. A response whose identifier has no load outstanding is
+a protocol violation.
 
 Data cache contract
 ~~~~~~~~~~~~~~~~~~~
