@@ -802,7 +802,8 @@ block tests.
        cycle of the answer, and the request waiting in I2 is dropped, or
        replayed part by part below the field, in the same cycle.
      - ``deny_held_load``, ``deny_lid_stall``, the first-stage deny cases
-       of the issue testbench, ``random_reset`` seed 147
+       of the issue testbench, ``random_reset`` seed 147 (run once, outside
+       ``make test``)
    * - D2
      - The interface let only a store or masked instruction request
        operands after its completion record, while an indexed instruction
