@@ -125,11 +125,11 @@ beside it. The targets are those of the requirements.
 | address-space switch | at most 4 cycles of lost issue | 0 cycles | `make test` |
 | single-beat instructions | none | 3.980 elements a cycle | `make test` |
 | 2 MiB page, eight 4 KiB frames a beat | none | 3.976 elements a cycle | `make test` |
-| tests | every test passes | 4 unit testbenches and 129 top-level runs on six builds | `make test` |
+| tests | every test passes | 4 unit testbenches and 130 top-level runs on six builds | `make test` |
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +39.4 ps, no failing path, 199,269 cells with 35,202 registers, 4 `fakeram_256x128` and 16 `fakeregfile_64x64` macros | `make synth` |
 | five worst synthesis paths | none | all in the element front end, from `elem_i` to the next-page register `e0_next_q` (+39.4, +43.1, +50.2, +51.2, +57.1 ps) | `make synth` |
-| layout of the full-size design | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, 0 router DRC and 0 antenna violations, 41,829 um2 at 50% utilization; clock tree insertion delay 257.3 to 389.7 ps at WC and 160.0 to 240.3 ps at BC | `make pnr` (`layout-report`) |
-| setup and hold slack after layout | no negative slack | slow corner (WC): setup +671.0 ps, hold +40.2 ps; fast corner (BC): setup +1,330.6 ps, hold +7.3 ps | `make pnr` (`layout-report`) |
+| layout of the full-size design | every net routed, no router DRC violation, no negative setup or hold slack at either corner | every net routed, 0 router DRC and 0 antenna violations, 41,829 um2 at 50% utilization, and a clock tree insertion delay of 257.3 to 389.7 ps at WC and 160.0 to 240.3 ps at BC | `make pnr` (`layout-report`) |
+| setup and hold slack after layout | no negative slack | setup +671.0 ps and hold +40.2 ps at the slow corner (WC), setup +1,330.6 ps and hold +7.3 ps at the fast corner (BC) | `make pnr` (`layout-report`) |
 | equivalence to the RTL, macros compared at their pins | routed netlist equal to its RTL | the synthesized and the routed netlist each proved equivalent, 4,179 compare points with no difference and the 20 macros compared at their pins | `make pnr` (`equiv-synth`, `equiv-route`) |
 | top-level tests on the netlists | one top-level test on the synthesized netlist | 38 directed tests on seed 1 and `random` on seeds 0 to 3 pass on the synthesized and on the routed netlist, with the four targets measured as above | `make pnr` (`netsim-synth`, `netsim-route`) |
 | reset from unknown values | every control output known after reset | every valid and ready output and the fence acknowledge low in reset and known through 60 cycles of traffic after it, on the synthesized and on the routed netlist | `make pnr` (`xreset-synth`, `xreset-route`) |
@@ -143,7 +143,8 @@ beside it. The targets are those of the requirements.
 The synthesis slacks take ideal clocks and estimate wires from fan-out. The
 layout figures come from the finished layout with the WC and BC corners of
 `syn/config.mk`, the extracted parasitics and the port delays of
-`syn/cvt_top.sdc` (600 ps maximum and 60 ps or 100 ps minimum at every port).
+`syn/cvt_top.sdc` (600 ps maximum at every port, 60 ps minimum at inputs and
+100 ps at outputs).
 The port delays count from the clock as it arrives at the element front end's
 stage valid register at each corner, because the neighbouring blocks hang off
 the same tree, and every port check carries the clock's 50 ps uncertainty.
@@ -184,6 +185,9 @@ timing analysis alone. No power analysis was made.
   translation, so A and D updates and single elements that straddle two pages
   are checked by the top-level testbench only. Spike gives no cause or tval
   for a trim, so the programs read them back with a scalar load.
+- The top-level testbench's reference model accepts any all-clear result
+  group of an open instruction and requires none, so it does not check that a
+  beat with no active lane is returned as exactly one such group.
 - The element front end, the vector TLB and the context control have no
   testbench of their own. They are tested through the top level.
 - The fence invariant proof covers fills and delivered results, but not that
@@ -292,17 +296,18 @@ Chaco-VTLB connected by the system testbench.
 | unordered indexed loads, eight elements in one line | at least 6 elements a cycle | 6.92 elements a cycle | `make test` (`lsu_sys`) |
 | load latency, idle unit, one register, 6-cycle memory | at most 26 cycles | 21 cycles | `make test` (`lsu_sys`) |
 | store latency, idle unit, after commit | at most 16 cycles | 13 cycles | `make test` (`lsu_sys`) |
-| slot lifetime of an aligned LMUL 8 load (acceptance to record taken, and to the tag accepted again) | none (architecture, Main path: 29 cycles, at most 33 for the target) | 28 and 29 cycles for the first load of the run, medians 31 and 32 over the run, where four slots queue for one line a cycle at issue | `make test` (`lsu_sys`) |
-| tests | every test passes | the five unit testbenches pass, the block testbench passes its 232 runs and 54 in each of the medium and small configurations, and the system testbench its 109 | `make test` |
+| slot lifetime of an aligned LMUL 8 load (acceptance to record taken, and to the tag accepted again) | none (architecture, Main path: 29 cycles, at most 33 for the target) | medians of 31 and 32 cycles over the 28 loads of the measured pass, where four slots queue for one line a cycle at issue | `make test` (`lsu_sys`) |
+| tests | every test passes | the five unit testbenches pass, the block testbench passes its 244 runs and 66 in each of the medium and small configurations, and the system testbench its 109 | `make test` |
 | lint and elaboration | clean | clean | `make lint`, `make elab` |
-| synthesis, slow corner, 3.0 ns | no negative slack | worst slack +986.7 ps, no failing path, 405,976 cells with 59,285 registers, 57,091 um2, with the speed goal (see known issues) | `make synth-lsu` |
+| synthesis, slow corner, 3.0 ns | no negative slack | worst slack +883.1 ps, no failing path, 409,340 cells with 59,460 registers, 57,344 um2, with the speed goal (see known issues) | `make synth-lsu` |
 | line and branch coverage | 90% | lines 100.0% (462 of 462), branches 100.0% (695 of 695), 7 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
-| formal proofs | at small sizes, a bounded proof states its depth | the instruction queue proved unbounded by k-induction at depth 4; no memory request before its ordering input (queue and store path, k-induction at depth 10), no store beat before its commit (queue and address generator, depth 12) and no register write of a killed or finished instruction (queue and load path, depth 8) proved unbounded; no enabled register write byte above a reported fault bounded at 8 cycles; the four cover runs reach every cover point | `make formal` |
+| formal proofs | at small sizes, a bounded proof states its depth | the instruction queue proved unbounded by k-induction at depth 4; no memory request before its ordering input and none first offered with its first field at or above a response error or PMP deny found in an earlier cycle (queue and store path, k-induction at depth 10), no store beat before its commit (queue and address generator, depth 12) and no register write of a killed or finished instruction (queue and load path, depth 8) proved unbounded; no enabled register write byte above a reported fault bounded at 8 cycles; the four cover runs reach every cover point | `make formal` |
 | mutants | 30, at most two waived | 28 killed, 2 waived as equivalent (m60 and m64, reasons in the table) | `make mutants` |
 | Spike check | none | 2 programs, 218 vector instructions of every form, masked and from vstart, on 4 KiB and 2 MiB pages, as supervisor accesses with SUM clear and set and in U mode, 104 traps (90 page faults, 14 PMP access faults) and 6 trims: cause, tval, vstart, registers and memory equal | `make spike` |
 | ordering protocol models | each run under five minutes | 5 runs, no error (12.4 million states in 51 s in the largest, 61 s in the longest); 12 variants, each with one rule removed, fail as expected | `make model` |
 
-The synthesis slack takes ideal clocks and estimates wires from fan-out. The
+The synthesis slack takes ideal clocks, estimates wires from fan-out and
+uses the port delays of `syn/cvt_lsu_top.sdc`, which are Chaco-VTLB's. The
 block was not placed and routed.
 
 ## Known issues
@@ -317,21 +322,57 @@ block was not placed and routed.
 - Synthesis closes the clock only with the speed goal that `make synth-lsu`
   uses (about 6% more area). At the default goal the worst slack was -205.7
   ps against the fan-out report, on whichever carry chains the mapper chose
-  (`tools/README.rst`).
+  (`tools/README.rst`). The default goal has not been run on this RTL.
 - The cover point `operand_backpressure` is never reached, and is excluded
   with its reason. The operand fetch unit raises `opdata_ready_o` in the
   first cycle after reset and holds it, so no test can hold operand data.
 - The directed test `fault_pmp` reaches a PMP deny of a second field part
   only on some seeds, because its random hazards can kill those cases, so it
   runs on seeds 1 to 3.
-- Killed loads that already wait in the store path's output queue are
-  dropped one a cycle at its head, and can delay a live request behind them
-  by up to five cycles after a long memory stall. Killed loads in issue are
-  dropped where they wait.
+- Killed loads, and requests cut by a fault found after they left issue,
+  that already wait in the store path are dropped one a cycle at the head of
+  its output queue, and can delay a live request behind them by up to five
+  cycles after a long memory stall. Killed loads in issue are dropped where
+  they wait.
+- A field of an unordered gather that crosses into the next line is not
+  coalesced behind other fields, so that a PMP deny of its second part can
+  trim the request by line offset. Such a field costs one more request.
+- A single-part request that moves to issue's held register, because the
+  request ahead of it is replayed, has the PMP answer that follows ignored
+  and is checked again when it returns. This breaks no port rule only
+  because a replay sends no part at or above a fault that stops it, which
+  rests on reasoning and on the issue assertion `a_req_below_deny` in
+  simulation.
+- The store path takes every deny from issue as coming with a check of the
+  same slot and field in the cycle before and with `pmp_deny_i` high, and
+  trims a request already offered otherwise. Issue keeps this rule, which the
+  block tests confirm, but no assertion states it.
+- The directed tests `store_rows_after_record` and `store_rows_nf4_to_8`
+  reach a store whose rows are all left to request as its record is taken
+  only when the random operand backpressure leaves no row requested by then.
+  Seed 1, which `make test` runs, does so, as do 14 of seeds 1 to 20. In four
+  of the nine runs of `resp_error_cut_backpressure` no request is left to cut
+  after the error, so those runs would also pass without the cut.
+- The port rule checker counts a deny of a coalesced gather request whose
+  parts cover the same bytes as one part as a fault, where the block replays
+  it, which could raise a false failure.
+- The order proof states the port rule from the cycle after a fault. The cut
+  of a first offer in the cycle of a PMP deny has its inputs tied off in the
+  proof, so it rests on the testbenches.
+- The port rule checker matches memory requests to instructions by their
+  bytes, because a request carries no instruction tag. A request of an older
+  instruction that reads exactly the bytes of a younger one is attributed to
+  both, and a request that matches no instruction is not checked.
+- The block testbench's translation model leaves out, at random, the
+  all-clear group that Chaco-VTLB returns for a beat with no active lane. The
+  block passes with and without it.
+- The ordering protocol models take `ord_pending_o` of a killed store low at
+  the kill, while the block keeps it high until the slot is freed. The
+  interface allows both, and the models cover only the first.
 - A denied line request is checked again one field part a cycle, up to 64
   cycles for 8-bit fields.
 - A store that waits for its commit holds every younger instruction at the
-  address generator, as the plan states.
+  address generator.
 - The protocol models leave out multi-element stores, fault-only-first trims,
   response errors, wrapping elements, operand data, register writes,
   segments, coalescing, fences and page walks (`model/README.rst`). Each
