@@ -17,6 +17,16 @@
 
 namespace lsum {
 
+// printf into a string
+inline std::string format(const char *fmt, ...) {
+  char buf[512];
+  va_list ap;
+  va_start(ap, fmt);
+  std::vsnprintf(buf, sizeof buf, fmt, ap);
+  va_end(ap);
+  return buf;
+}
+
 // Memory port and operand port rules of the load-store unit, checked on the transfers that a
 // testbench sees at the block's ports. The checker follows the tags itself and keeps what it
 // needs of each instruction's plan.
@@ -99,7 +109,6 @@ class PortRules {
   const Reported *broken(const Slot &s, unsigned high, uint64_t cycle) const;
   std::string missing(const Slot &s) const;
   void report(const std::string &msg);
-  static std::string text(const char *fmt, ...);
   static uint64_t range_bytes(uint64_t pa, unsigned count);
   static const char *source_name(Source s);
   static std::string span(unsigned have, unsigned need, const char *what);
@@ -111,15 +120,6 @@ class PortRules {
   uint64_t order_ = 0;
   unsigned late_requests_ = 0;
 };
-
-inline std::string PortRules::text(const char *fmt, ...) {
-  char buf[512];
-  va_list ap;
-  va_start(ap, fmt);
-  std::vsnprintf(buf, sizeof buf, fmt, ap);
-  va_end(ap);
-  return buf;
-}
 
 inline uint64_t PortRules::range_bytes(uint64_t pa, unsigned count) {
   uint64_t ones = count >= 64 ? ~0ull : (1ull << count) - 1;
@@ -137,7 +137,7 @@ inline const char *PortRules::source_name(Source s) {
 }
 
 inline std::string PortRules::span(unsigned have, unsigned need, const char *what) {
-  return text("requested %u of its %u %s", have, need, what);
+  return format("requested %u of its %u %s", have, need, what);
 }
 
 inline void PortRules::report(const std::string &msg) {
@@ -152,14 +152,14 @@ inline void PortRules::accept(uint64_t cycle, unsigned tag, const Plan &plan, co
   tag &= 3;
   if (const std::shared_ptr<Slot> &old = holder_[tag]) {
     if (old->outstanding)
-      report(text("tag %u given to %s in cycle %" PRIu64 " while %u operand registers of %s are outstanding", tag,
+      report(format("tag %u given to %s in cycle %" PRIu64 " while %u operand registers of %s are outstanding", tag,
                   name.c_str(), cycle, old->outstanding, old->name.c_str()));
     if (old->operand_offered)
-      report(text("tag %u given to %s in cycle %" PRIu64 " while an operand request of %s is offered", tag,
+      report(format("tag %u given to %s in cycle %" PRIu64 " while an operand request of %s is offered", tag,
                   name.c_str(), cycle, old->name.c_str()));
     std::string left = old->killed ? "" : missing(*old);
     if (!left.empty())
-      report(text("tag %u given to %s in cycle %" PRIu64 " after %s %s", tag, name.c_str(), cycle, old->name.c_str(),
+      report(format("tag %u given to %s in cycle %" PRIu64 " after %s %s", tag, name.c_str(), cycle, old->name.c_str(),
                   left.c_str()));
   }
 
@@ -213,9 +213,9 @@ inline void PortRules::finish() {
     std::string left = missing(*s);
     if (left.empty()) continue;
     if (!s->completed) {
-      report(text("%s ended having %s", s->name.c_str(), left.c_str()));
+      report(format("%s ended having %s", s->name.c_str(), left.c_str()));
     } else if (note) {
-      note(text("%s ended after its completion record having %s, and its tag was not given again", s->name.c_str(),
+      note(format("%s ended after its completion record having %s, and its tag was not given again", s->name.c_str(),
                 left.c_str()));
     }
   }
@@ -336,7 +336,7 @@ inline void PortRules::memory_offer(uint64_t cycle, bool store, uint64_t line, u
   if (chosen.broken) {
     ++late_requests_;
     const Reported &r = *chosen.broken;
-    report(text("memory %s of line 0x%" PRIx64 " first offered in cycle %" PRIu64
+    report(format("memory %s of line 0x%" PRIx64 " first offered in cycle %" PRIu64
                 " carries fields %u to %u of %s, at or above the %s at field %u reported in cycle %" PRIu64,
                 store ? "write" : "read", line * kLineBytes, cycle, chosen.low, chosen.high, chosen.slot->name.c_str(),
                 source_name(r.source), r.k, r.cycle));
@@ -369,7 +369,7 @@ inline void PortRules::operand_offer(uint64_t cycle, unsigned tag, unsigned kind
   bool faulted = false;
   for (const Reported &r : s->faults) faulted = faulted || r.cycle <= cycle;
   if (!faulted)
-    report(text("index register %u of %s requested again in cycle %" PRIu64 " with no fault of it reported", vreg,
+    report(format("index register %u of %s requested again in cycle %" PRIu64 " with no fault of it reported", vreg,
                 s->name.c_str(), cycle));
 }
 
@@ -383,15 +383,15 @@ inline void PortRules::operand_taken(unsigned tag, unsigned kind, unsigned vreg)
     if (vreg >= count) return;
     unsigned lower = ~asked & ((1u << vreg) - 1);
     if ((asked >> vreg) & 1) {
-      if (!again_allowed) report(text("%s %u of %s requested twice", what, vreg, s->name.c_str()));
+      if (!again_allowed) report(format("%s %u of %s requested twice", what, vreg, s->name.c_str()));
     } else if (lower) {
-      report(text("%s %u of %s requested before %s %u", what, vreg, s->name.c_str(), what,
+      report(format("%s %u of %s requested before %s %u", what, vreg, s->name.c_str(), what,
                   unsigned(__builtin_ctz(lower))));
     }
     asked |= 1u << vreg;
   };
   if (kind == 0) {
-    if (s->mask_taken) report(text("mask of %s requested twice", s->name.c_str()));
+    if (s->mask_taken) report(format("mask of %s requested twice", s->name.c_str()));
     s->mask_taken = true;
   } else if (kind == 1) {
     in_order(s->index_asked, s->needs.index_regs, "index register", true);

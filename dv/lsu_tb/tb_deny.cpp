@@ -1,6 +1,5 @@
 #include <algorithm>
 #include <cinttypes>
-#include <cstdarg>
 #include <cstdio>
 #include <string>
 
@@ -30,15 +29,6 @@ uint64_t second_part_va(const lsum::Instr &in, unsigned k) { return ((in.base + 
 void deny_second_part(Harness &h, const lsum::Instr &in, unsigned k) {
   uint64_t pa = pa_of(h, second_part_va(in, k));
   h.env.pmp_deny.push_back({pa, pa + 4});
-}
-
-std::string text(const char *fmt, ...) {
-  char buf[512];
-  va_list ap;
-  va_start(ap, fmt);
-  std::vsnprintf(buf, sizeof buf, fmt, ap);
-  va_end(ap);
-  return buf;
 }
 
 uint64_t part_bytes(const lsum::Part &pt) {
@@ -93,7 +83,7 @@ Cut deny_cut(Harness &h, const VecOp &v, unsigned k) {
     }
     if (!above || m.offered < c.deny) continue;
     if (c.late++ < 4)
-      h.fail(text("memory %s of line 0x%" PRIx64 " (be 0x%016" PRIx64 ") first offered in cycle %" PRIu64
+      h.fail(lsum::format("memory %s of line 0x%" PRIx64 " (be 0x%016" PRIx64 ") first offered in cycle %" PRIu64
                   " carries fields up to %u, at or above the PMP deny of field %u answered in cycle %" PRIu64,
                   m.store ? "write" : "read", m.line * 64, m.be, m.offered, high, k, c.deny));
   }

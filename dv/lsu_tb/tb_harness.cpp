@@ -1,6 +1,5 @@
 #include <algorithm>
 #include <cinttypes>
-#include <cstdarg>
 #include <cstdio>
 #include <cstdlib>
 #include <type_traits>
@@ -12,6 +11,7 @@
 namespace ltb {
 
 using lsum::Expect;
+using lsum::format;
 using lsum::Outcome;
 using lsum::Record;
 
@@ -65,15 +65,6 @@ template <class T> void set_bytes(T &v, const std::array<uint8_t, 64> &b) {
   for (unsigned w = 0; w < 16; ++w)
     v[w] = uint32_t(b[4 * w]) | uint32_t(b[4 * w + 1]) << 8 | uint32_t(b[4 * w + 2]) << 16 |
            uint32_t(b[4 * w + 3]) << 24;
-}
-
-std::string format(const char *fmt, ...) {
-  char buf[512];
-  va_list ap;
-  va_start(ap, fmt);
-  std::vsnprintf(buf, sizeof buf, fmt, ap);
-  va_end(ap);
-  return buf;
 }
 
 }  // namespace
