@@ -300,7 +300,7 @@ Chaco-VTLB connected by the system testbench.
 | tests | every test passes | the five unit testbenches pass, the block testbench passes its 244 runs and 66 in each of the medium and small configurations, and the system testbench its 109 | `make test` |
 | lint and elaboration | clean | clean | `make lint`, `make elab` |
 | synthesis, slow corner, 3.0 ns | no negative slack | worst slack +883.1 ps, no failing path, 409,340 cells with 59,460 registers, 57,344 um2, with the speed goal (see known issues) | `make synth-lsu` |
-| line and branch coverage | 90% | lines 100.0% (462 of 462), branches 100.0% (695 of 695), 7 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
+| line and branch coverage | 90% | lines 100.0% (483 of 483), branches 100.0% (741 of 741), 7 exclusions with reasons, 36 of 36 cover points reached and 1 excluded with its reason | `make coverage` |
 | formal proofs | at small sizes, a bounded proof states its depth | the instruction queue proved unbounded by k-induction at depth 4; no memory request before its ordering input and none first offered with its first field at or above a response error or PMP deny found in an earlier cycle (queue and store path, k-induction at depth 10), no store beat before its commit (queue and address generator, depth 12) and no register write of a killed or finished instruction (queue and load path, depth 8) proved unbounded; no enabled register write byte above a reported fault bounded at 8 cycles; the four cover runs reach every cover point | `make formal` |
 | mutants | 30, at most two waived | 28 killed, 2 waived as equivalent (m60 and m64, reasons in the table) | `make mutants` |
 | Spike check | none | 2 programs, 218 vector instructions of every form, masked and from vstart, on 4 KiB and 2 MiB pages, as supervisor accesses with SUM clear and set and in U mode, 104 traps (90 page faults, 14 PMP access faults) and 6 trims: cause, tval, vstart, registers and memory equal | `make spike` |
