@@ -412,26 +412,17 @@ module cvt_lsu_issue
   // keeps the chain of compares off the path into the builder and the group. A response
   // error is compared from the load path's register, because the queue's fault shows it
   // two or more cycles after the response.
-  always_comb begin
-    tag_t slot;
-    slot = i2_data_q.req.slot;
-    i2_first_past = (slot_i[slot].fault && i2_data_q.req.first_k >= slot_i[slot].fault_k)
-        || (squash_q[slot] && i2_data_q.req.first_k >= squash_k_q[slot])
-        || (denied_q[slot] && i2_data_q.req.first_k >= denied_k_q[slot])
-        || (err_limit_valid_i[slot] && i2_data_q.req.first_k >= err_limit_k_i[slot]);
-    i2_above = (slot_i[slot].fault && i2_data_q.k_last >= slot_i[slot].fault_k)
-        || (squash_q[slot] && i2_data_q.k_last >= squash_k_q[slot])
-        || (denied_q[slot] && i2_data_q.k_last >= denied_k_q[slot])
-        || (err_limit_valid_i[slot] && i2_data_q.k_last >= err_limit_k_i[slot]);
-  end
+  function automatic logic known_fault(tag_t slot, elem_idx_t k);
+    return (slot_i[slot].fault && k >= slot_i[slot].fault_k)
+        || (squash_q[slot] && k >= squash_k_q[slot])
+        || (denied_q[slot] && k >= denied_k_q[slot])
+        || (err_limit_valid_i[slot] && k >= err_limit_k_i[slot]);
+  endfunction
 
   always_comb begin
-    tag_t slot;
-    slot = i1_data_q.req.slot;
-    i1_first_past = (slot_i[slot].fault && check_k_q >= slot_i[slot].fault_k)
-        || (squash_q[slot] && check_k_q >= squash_k_q[slot])
-        || (denied_q[slot] && check_k_q >= denied_k_q[slot])
-        || (err_limit_valid_i[slot] && check_k_q >= err_limit_k_i[slot]);
+    i2_first_past = known_fault(i2_data_q.req.slot, i2_data_q.req.first_k);
+    i2_above      = known_fault(i2_data_q.req.slot, i2_data_q.k_last);
+    i1_first_past = known_fault(i1_data_q.req.slot, check_k_q);
   end
 
   // A part that waits in I1 is checked again in every cycle, and while I1 keeps it, each
