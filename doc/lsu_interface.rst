@@ -667,7 +667,9 @@ cycle after one without ``pmp_valid_o`` is ignored.
      - 1 for a write
 
 The range checked for a request is from its first to its last enabled byte.
-A request is sent only if its own range was allowed. When the range of a
+A request is sent only if that range was allowed. Bytes cut from a request
+after its check, at or above a fault (see Faults), are not checked again, so
+such a request is sent within the range checked. When the range of a
 request of several field parts is denied, the request is checked again one
 part at a time in field order. The parts below the first denied one are
 sent, and the first denied part faults. A denied request of one part faults
