@@ -631,15 +631,16 @@ in one request.
 ``FormUnit`` instructions are served line by line. Each request covers one
 line of the instruction's contiguous run with the bytes of its active fields
 enabled, and the lines are requested in increasing address order. A line
-that one instruction shares with the next is requested by each. Strided and
-indexed instructions are served per field or per segment, and a request
-carries the parts of the fields that lie in its line, in field order. In
-strided and ordered indexed instructions only fields of one segment share a
-request. In unordered indexed instructions up to ``Cfg.coalesce``
-consecutive fields that lie in one line may share one request, whatever
-their offsets in the line. How fields are grouped into requests is
-otherwise free, and a testbench checks the memory contents and register
-writes rather than the request sequence.
+that holds a field at or above a fault of the instruction may instead be
+requested one field part at a time. A line that one instruction shares with
+the next is requested by each. Strided and indexed instructions are served
+per field or per segment, and a request carries the parts of the fields that
+lie in its line, in field order. In strided and ordered indexed
+instructions only fields of one segment share a request. In unordered
+indexed instructions up to ``Cfg.coalesce`` consecutive fields that lie in
+one line may share one request, whatever their offsets in the line. How
+fields are grouped into requests is otherwise free, and a testbench checks
+the memory contents and register writes rather than the request sequence.
 
 PMP check
 ~~~~~~~~~
@@ -681,8 +682,8 @@ the PMP rules of the RISC-V privileged specification give. The core keeps
 the PMP configuration unchanged while an instruction is in flight.
 ``pmp_deny_i`` must come from a register, because the block uses it early
 in the cycle: a load request can be offered at the memory port in the cycle
-in which its answer arrives. A field part is therefore performed exactly when its own range
-is allowed and no lower fault stops it.
+in which its answer arrives. A field part is therefore performed only if
+its own range is allowed.
 
 Ordering
 --------
